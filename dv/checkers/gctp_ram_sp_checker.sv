@@ -1,0 +1,42 @@
+// Interface rules of the single-port RAM wrapper.
+module gctp_ram_sp_checker #(
+    parameter integer DEPTH  = 512,
+    parameter integer WIDTH  = 8,
+    parameter integer ADDR_W = 9
+) (
+    input wire              clk,
+    input wire              en,
+    input wire              we,
+    input wire [ADDR_W-1:0] addr,
+    input wire [ WIDTH-1:0] wdata,
+    input wire [ WIDTH-1:0] rdata
+);
+
+  // PARAMETERS
+  initial begin
+    if (ADDR_W != $clog2(DEPTH)) begin
+      $error("ADDR_W %0d does not fit DEPTH %0d", ADDR_W, DEPTH);
+    end
+  end
+
+  // ACCESSES
+  a_control_known :
+  assert property (@(posedge clk) en |-> !$isunknown(we) && !$isunknown(addr));
+
+  a_address_in_range :
+  assert property (@(posedge clk) en |-> addr < DEPTH);
+
+endmodule
+
+bind gctp_ram_sp gctp_ram_sp_checker #(
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH),
+    .ADDR_W(ADDR_W)
+) u_checker (
+    .clk  (clk),
+    .en   (en),
+    .we   (we),
+    .addr (addr),
+    .wdata(wdata),
+    .rdata(rdata)
+);

@@ -1,0 +1,26 @@
+// Simulation model of the ASAP7 fakeram_256x128 macro.
+module fakeram_256x128 (
+    input wire clk,
+    input wire ce_in,
+    input wire we_in,
+    input wire [7:0] addr_in,
+    input wire [127:0] wd_in,
+    output reg [127:0] rd_out
+);
+
+  reg [127:0] mem[0:255];
+
+  // Read data is valid only in the cycle after a read. A write returns the old word and an idle
+  // cycle leaves the output unknown, as in the PDK's behavioural model.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {128{1'bx}};
+    end
+  end
+
+endmodule
