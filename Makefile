@@ -1,0 +1,66 @@
+SHELL := bash
+BUILDS := central
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+MACRO_MODELS := rtl/common/sim/fakeram.f
+
+.PHONY: all lint test mutants mutants-draw
+all: lint test elab
+
+include tools/tools.mk
+
+# LINT
+FORMAT_FILES = $(shell find rtl dv/checkers -name '*.v' -o -name '*.sv' | sort)
+
+lint:
+	@mkdir -p build/lint
+	@status=0; \
+	for build in $(BUILDS); do \
+	  log=build/lint/verilator_$$build.log; \
+	  if verilator --lint-only -Wall --top-module gctp_$$build -f rtl/$$build.f \
+	       -f $(MACRO_MODELS) rtl/lint/waivers.vlt > $$log 2>&1; then \
+	    echo "PASS lint verilator $$build"; \
+	  else \
+	    echo "FAIL lint verilator $$build (see $$log)"; \
+	    grep -E '^%(Warning|Error)' $$log | head -20; \
+	    status=1; \
+	  fi; \
+	  log=build/lint/slang_$$build.log; \
+	  if slang --quiet --top gctp_$$build -f rtl/$$build.f -f $(MACRO_MODELS) \
+	       -f rtl/lint/slang_waivers.f -Wextra -Werror > $$log 2>&1; then \
+	    echo "PASS lint slang $$build"; \
+	  else \
+	    echo "FAIL lint slang $$build (see $$log)"; \
+	    grep -E '(warning|error):' $$log | head -20; \
+	    status=1; \
+	  fi; \
+	done; \
+	unformatted=""; \
+	for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || unformatted="$$unformatted $$file"; \
+	done; \
+	if [ -z "$$unformatted" ]; then \
+	  echo "PASS format"; \
+	else \
+	  echo "FAIL format:$$unformatted"; \
+	  status=1; \
+	fi; \
+	exit $$status
+
+# TESTS
+test:
+	@$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+
+test-%:
+	@$(PYTHON) dv/run_tests.py $*
+
+# MUTANTS
+# Draws add rows to the table and never change existing ones.
+MUTANT_COUNT ?= 30
+MUTANT_SEED ?= 1
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+mutants-draw:
+	@$(PYTHON) dv/mutants/draw.py --count $(MUTANT_COUNT) --seed $(MUTANT_SEED)

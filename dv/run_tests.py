@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+KINDS = ("sim", "model")
+DEFAULT_TIMEOUT = 600
+BAD_WORDS = re.compile(r"\b(ERROR|FATAL)\b")
+
+
+class Test:
+    def __init__(self, name, kind, directory, args):
+        self.name = name
+        self.kind = kind
+        self.directory = Path(directory)
+        self.seeds = []
+        self.timeout = DEFAULT_TIMEOUT
+        self.plusargs = []
+        self.problem = None
+        if kind not in KINDS:
+            self.problem = f"unknown kind {kind}"
+        for arg in args:
+            if arg.startswith("seed="):
+                self.seeds = [int(seed) for seed in arg[5:].split(",") if seed]
+            elif arg.startswith("timeout="):
+                self.timeout = int(arg[8:])
+            elif arg.startswith("+"):
+                self.plusargs.append(arg)
+            else:
+                self.problem = f"unknown argument {arg}"
+        if not self.seeds and self.problem is None:
+            self.problem = "no seed given"
+
+
+def read_table(path, columns):
+    rows = []
+    if not path.exists():
+        return rows
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < columns:
+            sys.exit(f"{path}:{number}: expected at least {columns} fields")
+        rows.append(words)
+    return rows
+
+
+def read_tests(path):
+    tests = {}
+    for words in read_table(path, 3):
+        name, kind, directory, args = words[0], words[1], words[2], words[3:]
+        if name in tests:
+            sys.exit(f"{path}: test {name} registered twice")
+        tests[name] = Test(name, kind, directory, args)
+    return tests
+
+
+def read_known(path):
+    known = {}
+    for words in read_table(path, 2):
+        known[words[0]] = " ".join(words[1:])
+    return known
+
+
+def run_command(command, environment, log, timeout):
+    log.write(f"$ {command}\n")
+    log.flush()
+    start = time.monotonic()
+    process = subprocess.Popen(
+        ["bash", "-c", command],
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        env=environment,
+        start_new_session=True,
+    )
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        timed_out = False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        timed_out = True
+    text = output.decode(errors="replace")
+    log.write(text)
+    log.write(f"# exit {process.returncode}, {time.monotonic() - start:.1f} s\n")
+    return process.returncode, text, timed_out
+
+
+def check_output(text, returncode, timed_out, timeout, need_pass):
+    if timed_out:
+        return f"time-out after {timeout} s"
+    if returncode != 0:
+        return f"exit {returncode}"
+    bad = BAD_WORDS.search(text)
+    if bad:
+        return f"{bad.group(1)} in log"
+    if need_pass and not re.search(r"^TEST PASSED\s*$", text, re.MULTILINE):
+        return "no TEST PASSED"
+    return None
+
+
+def run_test(test, log_dir, sim_command):
+    log_path = log_dir / f"{test.name}.log"
+    work = log_dir / test.name
+    work.mkdir(parents=True, exist_ok=True)
+    with open(log_path, "w") as log:
+        if test.problem:
+            log.write(f"{test.problem}\n")
+            return test.problem
+        files = test.directory / "files.f"
+        if not files.exists():
+            log.write(f"{files} is missing\n")
+            return f"{files} is missing"
+        script = test.directory / "run.sh"
+        if test.kind == "model" and not script.exists():
+            log.write(f"{script} is missing\n")
+            return f"{script} is missing"
+        for seed in test.seeds:
+            environment = dict(os.environ)
+            environment.update(
+                files=str(files),
+                seed=str(seed),
+                plusargs=" ".join(test.plusargs + [f"+test_dir={work}"]),
+            )
+            log.write(
+                f"# {test.name}: files={files} seed={seed} "
+                f"plusargs={environment['plusargs']}\n"
+            )
+            returncode, text, timed_out = run_command(
+                sim_command, environment, log, test.timeout
+            )
+            reason = check_output(
+                text, returncode, timed_out, test.timeout, test.kind == "sim"
+            )
+            if reason:
+                return f"seed {seed}: {reason}"
+            if test.kind == "model":
+                returncode, text, timed_out = run_command(
+                    f"bash {script} {work} {seed}", environment, log, test.timeout
+                )
+                reason = check_output(text, returncode, timed_out, test.timeout, True)
+                if reason:
+                    return f"seed {seed}, model: {reason}"
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run registered tests.")
+    parser.add_argument("names", nargs="*", help="tests to run (default: all)")
+    parser.add_argument("--logs", default="build/test", help="log folder")
+    parser.add_argument("--tests", default="dv/tests.list", type=Path)
+    parser.add_argument("--known", default="dv/known_failures.list", type=Path)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    options = parser.parse_args()
+
+    sim_command = os.environ.get("SIM_RUN")
+    if not sim_command:
+        sys.exit("SIM_RUN is not set; run the tests through make")
+
+    tests = read_tests(options.tests)
+    known = read_known(options.known)
+    for name in options.names:
+        if name not in tests:
+            sys.exit(f"test {name} is not registered in {options.tests}")
+    selected = [tests[name] for name in (options.names or tests)]
+    if not selected:
+        print("no tests registered")
+        print("0 passed, 1 failed")
+        return 1
+
+    log_dir = Path(options.logs)
+    log_dir.mkdir(parents=True, exist_ok=True)
+    passed = []
+    failed = []
+    known_failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = {
+            pool.submit(run_test, test, log_dir, sim_command): test for test in selected
+        }
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            reason = future.result()
+            if reason is None:
+                passed.append(test.name)
+                note = " (listed as a known failure)" if test.name in known else ""
+                print(f"PASS {test.name}{note}", flush=True)
+            elif test.name in known:
+                known_failed.append(test.name)
+                print(f"KNOWN-FAIL {test.name} ({reason})", flush=True)
+            else:
+                failed.append(test.name)
+                print(f"FAIL {test.name} ({reason})", flush=True)
+
+    if known_failed:
+        listed = ", ".join(f"{name} ({known[name]})" for name in sorted(known_failed))
+        print(f"known failures: {listed}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
