@@ -20,11 +20,16 @@ module gctp_ram_sp_checker #(
   end
 
   // ACCESSES
+  // A read address may be unknown when it comes from a table software has not written yet. The
+  // read data is then unknown, and the checkers downstream see it if it reaches a used output.
   a_control_known :
-  assert property (@(posedge clk) en |-> !$isunknown(we) && !$isunknown(addr));
+  assert property (@(posedge clk) !$isunknown(en) && (en |-> !$isunknown(we)));
+
+  a_write_address_known :
+  assert property (@(posedge clk) en && we |-> !$isunknown(addr));
 
   a_address_in_range :
-  assert property (@(posedge clk) en |-> addr < DEPTH);
+  assert property (@(posedge clk) en && !$isunknown(addr) |-> addr < DEPTH);
 
 endmodule
 

@@ -1,0 +1,2 @@
++define+MATRIX_SMALL
+-f dv/unit/matrix/files.f
