@@ -53,7 +53,7 @@ Signals from ``gctp_timing``:
        decision (phase 1 of crossing ORBIT-3) to the end of crossing ORBIT-1
    * - ``blk_swap``
      - groups latched at the decision; valid while ``blk_decided`` is high and until the end of
-       local crossing 9 of the new block, zero otherwise
+       local crossing 5 of the new block, zero otherwise
    * - ``blk_number``, ``blk_parity``, ``orbit_number``
      - block of crossing c, its least significant bit, orbit number of crossing c
    * - ``host_hold``
@@ -100,8 +100,8 @@ when it reaches the first event of a new block with the table's group set in ``b
 stage where it reads the table for that event. Shadowed registers are held by ``gctp_regs`` as the
 shadow copy only. Each unit that uses one keeps the active copy and loads it from the shadow at the
 stage where it first works on the first event of a block with REGS set in ``blk_swap``. The host hold
-window keeps every shadow stable from crossing ORBIT-4 to crossing 7 of the new orbit, which covers
-every such load.
+window keeps every shadow stable from crossing ORBIT-4 to crossing 5 of the new orbit, which covers
+every such load. The window leaves crossings 6 to ORBIT-5 free, two crossings in the formal build.
 
 Host table bus
 --------------

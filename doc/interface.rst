@@ -109,7 +109,9 @@ Phase and crossing lock
      - one cycle high together with the strobe of crossing 0; read only at phase 0
 
 The first ``bc_strobe`` after reset locks the phase counter: that cycle is phase 0. From then on the
-phase counter runs freely from 0 to 9. A strobe at a phase other than 0, or no strobe at phase 0, is a
+phase counter runs freely from 0 to 9. The core starts working in the cycle after the first strobe,
+so an orbit pulse that comes with the first strobe is ignored and the first ``m_tw_valid`` comes with
+the second strobe. A strobe at a phase other than 0, or no strobe at phase 0, is a
 phase error: it is counted in ``PHASE_ERRORS`` and sets ``STATUS.phase_error``, and the phase counter
 does not move. Only a core reset realigns the phase. Until the phase is locked nothing in the core runs
 and ``m_tw_valid`` stays low.
@@ -130,7 +132,10 @@ At phase 0 of every locked crossing, with flywheel number x:
   never re-locks) the counter re-locks: this crossing is numbered 0 instead of x, it starts a new orbit,
   ``RELOCKS`` counts it and the candidate is cleared.
 - A re-lock is not taken while a block boundary is decided and not yet taken (see the block
-  sequencer); the pulse is then counted as early only, and the candidate keeps its count.
+  sequencer), nor in the decision cycle itself; the pulse is then counted as early only, and the
+  candidate keeps its count, so the next pulse at that phase re-locks.
+- A pulse that re-locks is also counted in ``EARLY_ORBITS``. A candidate whose phase passes without a
+  pulse is dropped; a missing pulse at crossing 0 does not change the candidate.
 
 Each error sets the orbit-error busy, which is held from the crossing of the error up to, but not
 including, the next crossing numbered 0 that is not itself an error crossing. A missing-orbit error
@@ -141,8 +146,10 @@ after the lock.
 
 Crossing numbers are sometimes needed ahead: the aligner and the generators prepare event n one
 crossing early, and the bunch-group word of event n is read two crossings early. These use the
-flywheel prediction, so for the two crossings after a re-lock they use the numbers the crossings would
-have had without it.
+flywheel prediction. So the aligner and the generators work on the re-lock crossing, and the
+bunch-group unit on the re-lock crossing and the one after it, with the numbers these crossings would
+have had without the re-lock. The bunch-group bits of the first two events after the crossing lock
+are zero, because no prediction existed when they were read.
 
 Trigger inputs
 --------------
@@ -178,13 +185,15 @@ first word is kept.
 
 Presenting a word for event crossing n, the aligner checks:
 
-- *Missing*: no word was captured in crossing n - 1 - d.
+- *Missing*: no word was captured in crossing n - 1 - d, or that crossing was before the last reset
+  or before the phase lock. Words that arrive before the phase lock are ignored.
 - *Tag*: the tag must equal (n + ``ALIGN_CFG.tag_offset``) mod ORBIT, where n is the event crossing
-  number. The offset is 0 to ORBIT-1.
+  number. The offset is 0 to ORBIT-1; a larger offset has ORBIT subtracted once.
 - *Parity*: as above.
 
-Each error is counted per port (16-bit counters that stop at 65,535) and sets the port's bit in
-``ALIGN_ERRFLAGS`` and ``STATUS.align_error``. A missing word is not also a tag or parity error. When
+Each error of an event crossing, and each overrun in a locked crossing, is counted per port (16-bit
+counters that stop at 65,535) and sets the port's bit in ``ALIGN_ERRFLAGS`` and
+``STATUS.align_error``. A missing word is not also a tag or parity error. When
 ``ALIGN_CFG.error_mask`` is set, a crossing with any of the three errors presents the port's 32 bits
 as zero; otherwise the received bits are presented. Then ``ALIGN_MASK`` of the port is applied
 (bit set = input used, cleared = input reads 0). Input bits 32 x IN_PORTS to 383 read zero.
@@ -343,13 +352,17 @@ Timing generator
 
 *BCR.* Event n carries BCR when its crossing number equals ``BCR_CTRL.crossing`` and either
 ``BCR_CTRL.periodic`` is set or a request is pending. A request is set by writing 1 to
-``BCR_CTRL.request`` and is cleared by the BCR it causes. The periodic bit and crossing are read at
+``BCR_CTRL.request`` and is cleared by the next BCR, periodic or requested. The periodic bit and crossing are read at
 phase 0 of local crossing n (the event's own crossing).
 
 *ECR.* Each partition q has its own ECR. The ECR of an orbit is decided at phase 0 of its crossing
-numbered 0, and goes out on the event crossing numbered ``ECR_CTRL.crossing`` of that orbit. It is
-due when a request is pending (written 1 to ``ECR_CTRL.request``, cleared by the ECR) or when the
-periodic count says so. The periodic count: when ``ECR_CTRL.periodic`` is written from 0 to 1 the
+numbered 0, and goes out on the event crossing numbered ``ECR_CTRL.crossing`` of that orbit. The
+crossing and the guard settings are taken at the decision. It is due when a request is pending
+(written 1 to ``ECR_CTRL.request``; it reads pending until its ECR has gone out, and a request written
+after an orbit's decision waits for the next orbit) or when the periodic count says so. An ECR crossing
+of ORBIT or more sends nothing and opens no guard window, and a request stays pending. If a re-lock
+ends the orbit before the ECR crossing, a requested ECR is carried to the next orbit and a periodic one
+is lost. The periodic count: when ``ECR_CTRL.periodic`` is written from 0 to 1 the
 count is set to 0. At each orbit decision while periodic is set, an ECR is due if the count is 0, and
 the count is then set to ``ECR_PERIOD`` - 1 (a period of 0 acts as 1); otherwise the count decreases by
 one. So the first periodic ECR is in the first orbit that starts after the enable, then one every
@@ -357,8 +370,8 @@ one. So the first periodic ECR is in the first orbit that starts after the enabl
 
 *ECR guard.* When an ECR of q is due at crossing E, events with crossing numbers from
 max(0, E - ``ECR_GUARD.before``) to E + ``ECR_GUARD.after`` are inside the guard window (the window may
-run past the end of the orbit; it counts event crossings). It vetoes only when
-``PART_CTRL.ecr_guard_en`` is set.
+run past the end of the orbit; it counts event crossings). Windows of several ECRs are ORed. It
+vetoes only when ``PART_CTRL.ecr_guard_en`` is set.
 
 *L1ID.* Each partition keeps an 8-bit ECR count and a 24-bit event count, both zero at reset. For
 event n of partition q: if q has an ECR on n, the ECR count increases by one (wrapping) and the event
@@ -398,7 +411,8 @@ every locked crossing; the data is held for the whole crossing.
      - calibration
      - request type granted to requester r for event n, else 0
 
-For crossings that are not events (before the crossing lock) the word is zero. The word is the same
+For crossings that are not events (before the crossing lock) the word is zero. A port assigned to a
+partition the build does not have sends zero fields. The word is the same
 for every configuration: the latency from aligner output to timing word is exactly 8 crossings.
 
 Luminosity blocks
@@ -411,9 +425,10 @@ At phase 0 of each local crossing numbered ORBIT - 3 the sequencer decides wheth
 numbered 0 starts a new block. A boundary is decided when the block is due and the previous closed
 block has been released (or no block has closed since reset). The block is due when a close request is
 pending (``LB_CMD.close``) or when ``LB_CTRL.auto`` is set and the block already holds
-``LB_ORBITS`` orbits counting the current one (a value of 0 acts as 1). A due block that waits for
-release sets ``LB_STATUS.waiting`` and ``STATUS.boundary_waiting`` and is decided at the first decision
-point after the release.
+``LB_ORBITS`` orbits counting the current one (a value of 0 acts as 1). Every orbit that starts in
+the block counts, also one started by a re-lock or one with a missing pulse. A due block that waits
+for release sets ``LB_STATUS.waiting`` and, at every such decision point, ``STATUS.boundary_waiting``,
+and is decided at the first decision point after the release.
 
 At the decision the armed groups (``LB_ARM``) are latched and their bits cleared, and the close request
 is cleared. At the boundary:
@@ -427,8 +442,8 @@ is cleared. At the boundary:
 
 ``LB_CMD.release`` clears ``LB_STATUS.unreleased``; it is ignored when nothing is unreleased.
 
-*Host hold window.* From phase 0 of local crossing ORBIT - 4 until the end of local crossing 7 of the
-next orbit, in every orbit, writes to shadowed registers, to tables, to ``LB_ARM`` and to ``LB_CMD`` are
+*Host hold window.* From phase 0 of local crossing ORBIT - 4 until the end of local crossing 5 of the
+next orbit, in every orbit once the crossing counter is locked, writes to shadowed registers, to tables, to ``LB_ARM`` and to ``LB_CMD`` are
 held, and so are table reads. A held access completes after the window. Other accesses are served
 normally. Because of the window, a host access never meets a swap: an access completing before the
 window lands in the bank that is shadow before the boundary, an access completing after it in the

@@ -11,7 +11,8 @@ localparam integer GCTP_LATENCY = 8;  // crossings, aligner output to timing wor
 localparam integer GCTP_DEC_XING = 3;  // veto results stable in local crossing n+3
 localparam integer GCTP_DECIDE_BEFORE = 3;  // boundary decided at crossing ORBIT-3
 localparam integer GCTP_HOLD_BEFORE = 4;  // host hold from crossing ORBIT-4
-localparam integer GCTP_HOLD_AFTER = 8;  // to the end of crossing 7
+localparam integer GCTP_HOLD_AFTER = 6;  // to the end of crossing 5
+localparam integer GCTP_SWAP_AFTER = 6;  // blk_swap held to the end of crossing 5
 
 // TRIGGER SOURCES
 localparam integer GCTP_EXT_INPUTS = 384;

@@ -1,0 +1,3 @@
++define+TB_ORBIT=20
++define+TB_ORBITS=400
+-f dv/unit/timing/files.f

@@ -1,0 +1,264 @@
+// Phase counter, crossing counter with flywheel and re-lock, orbit errors and the host hold window.
+module gctp_timing_orbit #(
+    parameter integer ORBIT = 3564
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CLOCK RECOVERY
+    input wire bc_strobe,
+    input wire orbit_pulse,
+
+    // CONFIGURATION
+    input wire [3:0] cfg_relock_count,
+    input wire       relock_allow,
+
+    // SCHEDULE
+    output wire [ 3:0] phase,
+    output wire        phase_locked,
+    output wire        tick,             // phase 0 of a running crossing
+    output wire        step,             // phase 1
+    output wire        last,             // phase 9
+    output wire        xing_valid,
+    output wire [11:0] xing_bcid,
+    output wire [11:0] xing_bcid_next,
+    output wire [11:0] xing_bcid_next2,
+    output wire [31:0] orbit_number,
+    output wire        at_decision,      // flywheel crossing ORBIT-3
+    output wire        wrap_next,        // at last: the next crossing is numbered 0
+    output wire        zero_now,         // at tick: this crossing is numbered 0
+    output wire        relock_now,       // at tick
+    output wire        orbit_busy,
+    output wire        host_hold,
+
+    // STATUS
+    output wire [31:0] st_phase_errors,
+    output wire [31:0] st_early_orbits,
+    output wire [31:0] st_missing_orbits,
+    output wire [31:0] st_relocks,
+    output wire        ev_phase_error,
+    output wire        ev_early_orbit,
+    output wire        ev_missing_orbit,
+    output wire        ev_relock
+);
+
+  // Shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gctp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [3:0] PHASE_LAST = GCTP_PHASES[3:0] - 4'd1;
+  localparam [12:0] ORBIT_W13 = ORBIT[12:0];
+  localparam [11:0] XING_LAST = ORBIT[11:0] - 12'd1;
+  localparam [11:0] XING_DECIDE = ORBIT[11:0] - GCTP_DECIDE_BEFORE[11:0];
+  localparam [11:0] XING_HOLD_FROM = ORBIT[11:0] - GCTP_HOLD_BEFORE[11:0];
+  localparam [11:0] XING_HOLD_TO = GCTP_HOLD_AFTER[11:0] - 12'd1;
+  localparam [3:0] COUNT_MAX = 4'd15;
+
+  // Crossing number a few crossings ahead, wrapped at the orbit.
+  function [11:0] ahead;
+    input [11:0] number;
+    input [1:0] distance;
+    reg [12:0] sum;
+    begin
+      sum   = {1'b0, number} + {11'd0, distance};
+      ahead = (sum >= ORBIT_W13) ? sum[11:0] - ORBIT_W13[11:0] : sum[11:0];
+    end
+  endfunction
+
+  function in_hold_window;
+    input [11:0] number;
+    begin
+      in_hold_window = (number >= XING_HOLD_FROM) || (number <= XING_HOLD_TO);
+    end
+  endfunction
+
+  // PHASE COUNTER
+  reg         phase_locked_reg;
+  reg  [ 3:0] phase_reg;
+  reg         phase_error_reg;
+  reg  [31:0] phase_errors_reg;
+
+  wire        phase_first = phase_reg == 4'd0;
+  wire        phase_last = phase_reg == PHASE_LAST;
+  wire        phase_error = phase_locked_reg && (bc_strobe != phase_first);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_locked_reg <= 1'b0;
+      phase_reg        <= 4'd0;
+      phase_error_reg  <= 1'b0;
+      phase_errors_reg <= 32'd0;
+    end else begin
+      if (!phase_locked_reg) begin
+        if (bc_strobe) begin
+          phase_locked_reg <= 1'b1;
+          phase_reg        <= 4'd1;
+        end
+      end else begin
+        phase_reg <= phase_last ? 4'd0 : phase_reg + 4'd1;
+      end
+      phase_error_reg <= phase_error;
+      if (phase_error) begin
+        phase_errors_reg <= phase_errors_reg + 32'd1;
+      end
+    end
+  end
+
+  assign tick = phase_locked_reg && phase_first;
+  assign step = phase_locked_reg && (phase_reg == 4'd1);
+  assign last = phase_locked_reg && phase_last;
+
+  // ORBIT CHECK
+  reg xing_locked_reg;
+  reg [11:0] xing_reg;
+  reg [11:0] xing_next_reg;
+  reg [11:0] xing_next2_reg;
+  reg at_zero_reg;
+  reg at_decision_reg;
+  reg [11:0] candidate_reg;
+  reg [3:0] candidate_count_reg;
+  reg candidate_match_reg;
+  reg busy_reg;
+  reg hold_reg;
+  reg [31:0] orbit_reg;
+
+  wire pulse = tick && orbit_pulse;
+  wire lock_now = pulse && !xing_locked_reg;
+  wire early_now = pulse && xing_locked_reg && !at_zero_reg;
+  wire missing_now = tick && at_zero_reg && !orbit_pulse;
+  wire stale_now = tick && candidate_match_reg && !orbit_pulse;
+
+  // re-lock candidate
+  wire [3:0] candidate_count_joined = (candidate_count_reg == COUNT_MAX) ?
+      COUNT_MAX : candidate_count_reg + 4'd1;
+  wire [3:0] candidate_count_new = candidate_match_reg ? candidate_count_joined : 4'd1;
+  wire relock_ready = (cfg_relock_count != 4'd0) && (candidate_count_new >= cfg_relock_count);
+
+  assign relock_now = early_now && relock_ready && relock_allow;
+
+  wire renumber_now = lock_now || relock_now;
+  assign zero_now = renumber_now || (tick && at_zero_reg);
+
+  // FLYWHEEL
+  wire [11:0] xing_advance = !xing_locked_reg ? 12'd0 :
+      (xing_reg == XING_LAST) ? 12'd0 : xing_reg + 12'd1;
+  wire wrap = last && (xing_reg == XING_LAST);  // the counter rests at 0 before the lock
+
+  assign wrap_next = wrap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xing_locked_reg     <= 1'b0;
+      xing_reg            <= 12'd0;
+      xing_next_reg       <= 12'd0;
+      xing_next2_reg      <= 12'd0;
+      at_zero_reg         <= 1'b0;
+      at_decision_reg     <= 1'b0;
+      candidate_reg       <= 12'd0;
+      candidate_count_reg <= 4'd0;
+      candidate_match_reg <= 1'b0;
+      busy_reg            <= 1'b0;
+      hold_reg            <= 1'b0;
+      orbit_reg           <= 32'd0;
+    end else begin
+      // next crossing
+      if (last) begin
+        xing_reg <= xing_advance;
+        xing_next_reg <= xing_locked_reg ? ahead(xing_advance, 2'd1) : 12'd0;
+        xing_next2_reg <= xing_locked_reg ? ahead(xing_advance, 2'd2) : 12'd0;
+        at_zero_reg <= xing_locked_reg && (xing_advance == 12'd0);
+        at_decision_reg <= xing_advance == XING_DECIDE;
+        candidate_match_reg <= (candidate_count_reg != 4'd0) && (xing_advance == candidate_reg);
+        hold_reg <= xing_locked_reg && in_hold_window(xing_advance);
+        if (wrap) begin
+          orbit_reg <= orbit_reg + 32'd1;
+        end
+      end
+
+      // orbit pulse
+      // A lock or re-lock renumbers this crossing from phase 1 on, while the predictions keep the
+      // flywheel numbers until the next crossing starts.
+      if (tick) begin
+        if (lock_now) begin
+          xing_locked_reg <= 1'b1;
+        end
+        if (renumber_now) begin
+          xing_reg <= 12'd0;
+          hold_reg <= 1'b1;
+        end
+        if (relock_now) begin
+          orbit_reg <= orbit_reg + 32'd1;
+        end
+
+        if (early_now || missing_now) begin
+          busy_reg <= 1'b1;
+        end else if (zero_now) begin
+          busy_reg <= 1'b0;
+        end
+
+        // A candidate joins only a pulse one orbit after its last one, so a candidate phase
+        // passed without a pulse is dropped. A blocked re-lock keeps its count.
+        if (early_now) begin
+          candidate_reg       <= xing_reg;
+          candidate_count_reg <= relock_now ? 4'd0 : candidate_count_new;
+        end else if (pulse || stale_now) begin
+          candidate_count_reg <= 4'd0;
+        end
+      end
+    end
+  end
+
+  // ORBIT ERROR COUNTERS
+  reg        early_reg;
+  reg        missing_reg;
+  reg        relock_reg;
+  reg [31:0] early_orbits_reg;
+  reg [31:0] missing_orbits_reg;
+  reg [31:0] relocks_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      early_reg          <= 1'b0;
+      missing_reg        <= 1'b0;
+      relock_reg         <= 1'b0;
+      early_orbits_reg   <= 32'd0;
+      missing_orbits_reg <= 32'd0;
+      relocks_reg        <= 32'd0;
+    end else begin
+      early_reg   <= early_now;
+      missing_reg <= missing_now;
+      relock_reg  <= relock_now;
+      if (early_now) begin
+        early_orbits_reg <= early_orbits_reg + 32'd1;
+      end
+      if (missing_now) begin
+        missing_orbits_reg <= missing_orbits_reg + 32'd1;
+      end
+      if (relock_now) begin
+        relocks_reg <= relocks_reg + 32'd1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign phase             = phase_reg;
+  assign phase_locked      = phase_locked_reg;
+  assign xing_valid        = xing_locked_reg;
+  assign xing_bcid         = xing_reg;
+  assign xing_bcid_next    = xing_next_reg;
+  assign xing_bcid_next2   = xing_next2_reg;
+  assign orbit_number      = orbit_reg;
+  assign at_decision       = at_decision_reg;
+  assign orbit_busy        = busy_reg;
+  assign host_hold         = hold_reg;
+  assign st_phase_errors   = phase_errors_reg;
+  assign st_early_orbits   = early_orbits_reg;
+  assign st_missing_orbits = missing_orbits_reg;
+  assign st_relocks        = relocks_reg;
+  assign ev_phase_error    = phase_error_reg;
+  assign ev_early_orbit    = early_reg;
+  assign ev_missing_orbit  = missing_reg;
+  assign ev_relock         = relock_reg;
+
+endmodule
