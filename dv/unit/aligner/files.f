@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/common/gctp_ram_sp.v
+rtl/core/gctp_aligner_port.v
+rtl/core/gctp_aligner.v
+dv/checkers/gctp_aligner_chk.sv
+dv/unit/common/sched_driver.sv
+dv/unit/aligner/tb.sv

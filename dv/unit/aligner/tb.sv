@@ -1,0 +1,492 @@
+// Aligner unit test at a short and at the full orbit, against a model of the specification.
+module aln_env #(
+    parameter int IN_PORTS = 5,
+    parameter int ORBIT = 20,
+    parameter int ORBITS = 40,
+    parameter int RESET_ORBIT = -1,
+    parameter int RELOCK_ORBIT = -1,
+    parameter bit STRESS = 0,
+    parameter string NAME = "short"
+) (
+    input  logic clk,
+    output bit   done
+);
+
+  // Port roles: normal traffic, or with STRESS the last three ports saturate their counters
+  localparam int ROLE_NORMAL = 0;
+  localparam int ROLE_SILENT = 1;
+  localparam int ROLE_FLOOD = 2;
+  localparam int ROLE_BAD_PARITY = 3;
+
+  logic rst_n;
+  logic [3:0] phase;
+  logic phase_locked;
+  logic xing_valid;
+  logic [11:0] xing_bcid;
+  logic [11:0] xing_bcid_next;
+  logic [11:0] xing_bcid_next2;
+  logic blk_first;
+  logic blk_decided;
+  logic [6:0] blk_swap;
+
+  logic [IN_PORTS-1:0] s_in_valid;
+  logic [32*IN_PORTS-1:0] s_in_data;
+  logic [12*IN_PORTS-1:0] s_in_tag;
+  logic [IN_PORTS-1:0] s_in_parity;
+  logic [6*IN_PORTS-1:0] cfg_delay;
+  logic [12*IN_PORTS-1:0] cfg_tag_offset;
+  logic [IN_PORTS-1:0] cfg_error_mask;
+  logic [32*IN_PORTS-1:0] cfg_bit_mask;
+  logic [383:0] align_bits;
+  logic [16*IN_PORTS-1:0] st_tag_errors;
+  logic [16*IN_PORTS-1:0] st_parity_errors;
+  logic [16*IN_PORTS-1:0] st_missing_words;
+  logic [16*IN_PORTS-1:0] st_overruns;
+  logic [IN_PORTS-1:0] ev_port_error;
+
+  sched_driver #(
+      .ORBIT(ORBIT)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .xing_bcid(xing_bcid),
+      .xing_bcid_next(xing_bcid_next),
+      .xing_bcid_next2(xing_bcid_next2),
+      .blk_first(blk_first),
+      .blk_decided(blk_decided),
+      .blk_swap(blk_swap)
+  );
+
+  gctp_aligner #(
+      .IN_PORTS(IN_PORTS),
+      .ORBIT(ORBIT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .xing_bcid_next(xing_bcid_next),
+      .blk_decided(blk_decided),
+      .blk_swap(blk_swap),
+      .s_in_valid(s_in_valid),
+      .s_in_data(s_in_data),
+      .s_in_tag(s_in_tag),
+      .s_in_parity(s_in_parity),
+      .cfg_delay(cfg_delay),
+      .cfg_tag_offset(cfg_tag_offset),
+      .cfg_error_mask(cfg_error_mask),
+      .cfg_bit_mask(cfg_bit_mask),
+      .align_bits(align_bits),
+      .st_tag_errors(st_tag_errors),
+      .st_parity_errors(st_parity_errors),
+      .st_missing_words(st_missing_words),
+      .st_overruns(st_overruns),
+      .ev_port_error(ev_port_error)
+  );
+
+  function automatic int role(int p);
+    if (!STRESS || p < IN_PORTS - 3) return ROLE_NORMAL;
+    return ROLE_SILENT + (p - (IN_PORTS - 3));
+  endfunction
+
+  // CAPTURED WORDS, keyed by crossing index and port
+  typedef struct {
+    bit [31:0] data;
+    bit [11:0] tag;
+    bit parity;
+    int phase;
+  } word_t;
+  word_t cap[int];
+
+  function automatic int key(int c, int p);
+    return c * IN_PORTS + p;
+  endfunction
+
+  // MODEL STATE
+  int m_delay[IN_PORTS];
+  int m_offset[IN_PORTS];
+  bit m_emask[IN_PORTS];
+  bit [31:0] m_bmask[IN_PORTS];
+  int m_tag[IN_PORTS];
+  int m_parity[IN_PORTS];
+  int m_missing[IN_PORTS];
+  int m_overrun[IN_PORTS];
+  bit [IN_PORTS-1:0] exp_ev;
+  bit [IN_PORTS-1:0] overrun_now;
+
+  // COVERAGE
+  int errors = 0;
+  int events = 0;
+  int cov_missing = 0;
+  int cov_tag = 0;
+  int cov_parity = 0;
+  int cov_masked = 0;
+  int cov_overrun = 0;
+  int cov_delay0_phase9 = 0;
+  int cov_delay0_phase0 = 0;
+  int cov_delay1 = 0;
+  int cov_delay63 = 0;
+  int cov_first_event = 0;
+  int cov_lock_at_once = 0;
+  int cov_bit_mask = 0;
+  int cov_delay_change = 0;
+
+  function automatic int sat(int count);
+    return (count < 65535) ? count + 1 : 65535;
+  endfunction
+
+  task automatic model_reset();
+    for (int p = 0; p < IN_PORTS; p++) begin
+      m_delay[p] = 0;
+      m_offset[p] = 0;
+      m_emask[p] = 0;
+      m_bmask[p] = '1;
+      m_tag[p] = 0;
+      m_parity[p] = 0;
+      m_missing[p] = 0;
+      m_overrun[p] = 0;
+    end
+    exp_ev = 0;
+    overrun_now = 0;
+  endtask
+
+  // Event n, in the last cycle of its phase 0
+  task automatic model_event(int n);
+    int number;
+    int src;
+    int expected_tag;
+    bit captured;
+    bit miss;
+    bit tag_bad;
+    bit parity_bad;
+    bit [31:0] bits;
+    word_t w;
+    if (u_sched.h_first[n] && u_sched.h_swap[n][0]) begin
+      for (int p = 0; p < IN_PORTS; p++) begin
+        if (m_delay[p] != cfg_delay[6*p+:6]) cov_delay_change++;
+        m_delay[p]  = cfg_delay[6*p+:6];
+        m_offset[p] = cfg_tag_offset[12*p+:12];
+        m_emask[p]  = cfg_error_mask[p];
+        m_bmask[p]  = cfg_bit_mask[32*p+:32];
+      end
+    end
+    if (n > u_sched.lock_xc && u_sched.h_valid[n-1]) begin
+      number = u_sched.h_next[n-1];
+    end else begin
+      number = u_sched.h_bcid[n];
+      cov_first_event++;
+      if (n == u_sched.lock_xc) cov_lock_at_once++;
+    end
+    events++;
+    for (int p = 0; p < IN_PORTS; p++) begin
+      src = n - 1 - m_delay[p];
+      captured = (src >= u_sched.lock_xc) && cap.exists(key(src, p));
+      if (captured) w = cap[key(src, p)];
+      expected_tag = (number + m_offset[p]) % ORBIT;
+      miss = !captured;
+      tag_bad = captured && (w.tag != expected_tag);
+      parity_bad = captured && (^{w.data, w.tag, w.parity});
+      bits = (captured && !(m_emask[p] && (tag_bad || parity_bad))) ? (w.data & m_bmask[p]) : 0;
+      if (align_bits[32*p+:32] !== bits) begin
+        errors++;
+        $error("%s: event %0d (number %0d) port %0d bits %h, expected %h (delay %0d, %s)", NAME, n,
+               number, p, align_bits[32*p+:32], bits, m_delay[p],
+               captured ? "captured" : "missing");
+      end
+      if (miss) begin
+        m_missing[p] = sat(m_missing[p]);
+        cov_missing++;
+      end
+      if (tag_bad) begin
+        m_tag[p] = sat(m_tag[p]);
+        cov_tag++;
+      end
+      if (parity_bad) begin
+        m_parity[p] = sat(m_parity[p]);
+        cov_parity++;
+      end
+      if (captured && m_emask[p] && (tag_bad || parity_bad) && w.data != 0) cov_masked++;
+      if (captured && m_delay[p] == 0 && w.phase == 9) cov_delay0_phase9++;
+      if (captured && m_delay[p] == 0 && w.phase == 0) cov_delay0_phase0++;
+      if (captured && m_delay[p] == 1) cov_delay1++;
+      if (captured && m_delay[p] == 63) cov_delay63++;
+      if (captured && m_bmask[p] != '1 && (w.data & ~m_bmask[p]) != 0) cov_bit_mask++;
+      if (miss || tag_bad || parity_bad) exp_ev[p] = 1;
+    end
+    if ((align_bits >> (32 * IN_PORTS)) !== '0) begin
+      errors++;
+      $error("%s: inputs beyond the ports are not zero", NAME);
+    end
+  endtask
+
+  task automatic check_counters();
+    for (int p = 0; p < IN_PORTS; p++) begin
+      if (st_tag_errors[16*p+:16] !== 16'(m_tag[p]) ||
+          st_parity_errors[16*p+:16] !== 16'(m_parity[p]) ||
+          st_missing_words[16*p+:16] !== 16'(m_missing[p]) ||
+          st_overruns[16*p+:16] !== 16'(m_overrun[p])) begin
+        errors++;
+        $error(
+            "%s: crossing %0d port %0d counters tag %0d parity %0d missing %0d overrun %0d, expected %0d %0d %0d %0d",
+            NAME, u_sched.xc, p, st_tag_errors[16*p+:16], st_parity_errors[16*p+:16],
+            st_missing_words[16*p+:16], st_overruns[16*p+:16], m_tag[p], m_parity[p], m_missing[p],
+            m_overrun[p]);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_ev = 0;
+    end else begin
+      if (ev_port_error !== exp_ev) begin
+        errors++;
+        $error("%s: crossing %0d phase %0d error pulses %b, expected %b", NAME, u_sched.xc, phase,
+               ev_port_error, exp_ev);
+      end
+      exp_ev = 0;
+      if (phase_locked && phase == 4'd0 && u_sched.h_valid[u_sched.xc]) model_event(u_sched.xc);
+      if (phase_locked && phase == 4'd5) check_counters();
+      for (int p = 0; p < IN_PORTS; p++) begin
+        if (overrun_now[p]) begin
+          m_overrun[p] = sat(m_overrun[p]);
+          exp_ev[p] = 1;
+          cov_overrun++;
+        end
+      end
+    end
+  end
+
+  // STIMULUS
+  bit [9:0] plan[IN_PORTS];
+
+  task automatic plan_crossing();
+    int r;
+    for (int p = 0; p < IN_PORTS; p++) begin
+      plan[p] = 0;
+      r = $urandom_range(0, 99);
+      case (role(
+          p
+      ))
+        ROLE_SILENT: if (r == 0) plan[p][$urandom_range(0, 9)] = 1;
+        ROLE_FLOOD: plan[p] = '1;
+        ROLE_BAD_PARITY: plan[p][$urandom_range(0, 9)] = 1;
+        default: begin
+          if (r < 6) begin
+          end else if (r < 26) plan[p][9] = 1;
+          else if (r < 36) plan[p][0] = 1;
+          else if (r < 92) plan[p][$urandom_range(0, 9)] = 1;
+          else begin
+            plan[p][$urandom_range(0, 9)] = 1;
+            plan[p][$urandom_range(0, 9)] = 1;
+            plan[p][$urandom_range(0, 9)] = 1;
+          end
+        end
+      endcase
+    end
+  endtask
+
+  task automatic drive_word(int p, bit locked);
+    bit [31:0] data;
+    bit [11:0] tag;
+    bit parity;
+    int r;
+    data = $urandom();
+    r = $urandom_range(0, 99);
+    if (locked && xing_valid) tag = 12'((xing_bcid + 1 + m_delay[p] + m_offset[p]) % ORBIT);
+    else if (r < 50) tag = 12'(m_offset[p] % ORBIT);
+    else tag = $urandom_range(0, 4095);
+    if (role(p) == ROLE_NORMAL && r < 5) tag = tag ^ 12'h001;
+    if (role(p) == ROLE_FLOOD) tag = tag | 12'h800;
+    parity = ^{data, tag};
+    if (role(p) == ROLE_BAD_PARITY || (role(p) == ROLE_NORMAL && r >= 95)) parity = !parity;
+    s_in_valid[p] = 1;
+    s_in_data[32*p+:32] = data;
+    s_in_tag[12*p+:12] = tag;
+    s_in_parity[p] = parity;
+    if (locked) begin
+      if (!cap.exists(key(u_sched.xc, p))) begin
+        cap[key(u_sched.xc, p)] = '{data: data, tag: tag, parity: parity, phase: phase};
+      end else if (xing_valid) begin
+        overrun_now[p] = 1;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    overrun_now = 0;
+    s_in_valid  = 0;
+    s_in_data   = $urandom();
+    s_in_tag    = $urandom();
+    s_in_parity = $urandom();
+    if (phase_locked && rst_n) begin
+      if (phase == 4'd0) plan_crossing();
+      for (int p = 0; p < IN_PORTS; p++) begin
+        if (plan[p][phase]) drive_word(p, 1);
+      end
+    end else begin
+      for (int p = 0; p < IN_PORTS; p++) begin
+        if ($urandom_range(0, 9) == 0) drive_word(p, 0);
+      end
+    end
+  end
+
+  task automatic wait_number(int number);
+    do
+      @(negedge clk);
+    while (!(phase_locked && phase == 4'd0 && xing_valid && xing_bcid == number));
+  endtask
+
+  task automatic shadow_reset();
+    cfg_delay = '0;
+    cfg_tag_offset = '0;
+    cfg_error_mask = '0;
+    cfg_bit_mask = '1;
+  endtask
+
+  task automatic lock_up(bit at_once);
+    // at once: phase and crossing lock in the first cycle after reset
+    if (!at_once) repeat ($urandom_range(1, 40)) @(negedge clk);
+    u_sched.want_phase_lock = 1;
+    if (!at_once) repeat ($urandom_range(1, 5) * 10) @(negedge clk);
+    u_sched.want_xing_lock = 1;
+    wait_number(0);
+  endtask
+
+  task automatic choose_config(int k);
+    int d;
+    int r;
+    for (int p = 0; p < IN_PORTS; p++) begin
+      r = $urandom_range(0, 99);
+      case (k)
+        0: d = 0;
+        1: d = 63;
+        2: d = 1;
+        3: d = (p % 4 == 0) ? 0 : (p % 4 == 1) ? 63 : (p % 4 == 2) ? 1 : $urandom_range(2, 62);
+        default: d = (r < 25) ? 0 : (r < 40) ? 63 : (r < 50) ? 1 : $urandom_range(2, 62);
+      endcase
+      cfg_delay[6*p+:6] = 6'(d);
+      r = $urandom_range(0, 9);
+      cfg_tag_offset[12*p+:12] = (r == 0) ?
+          12'd0 : (r == 1) ? 12'(ORBIT - 1) : 12'($urandom_range(0, ORBIT - 1));
+      cfg_error_mask[p] = $urandom_range(0, 1);
+      cfg_bit_mask[32*p+:32] = ($urandom_range(0, 9) < 7) ? 32'hFFFFFFFF : $urandom();
+    end
+  endtask
+
+  initial begin
+    int k;
+    bit [6:0] swap;
+    rst_n = 0;
+    u_sched.verbose = (ORBIT > 1000);
+    shadow_reset();
+    model_reset();
+    repeat (7) @(negedge clk);
+    rst_n = 1;
+    lock_up(0);
+    for (k = 0; k < ORBITS; k++) begin
+      wait_number(8);
+      if ((k % 3 != 2 || k < 4) && k != RELOCK_ORBIT) begin
+        choose_config(k);
+        swap = 7'($urandom_range(0, 127));
+        swap[0] = (k % 7 != 5);
+        u_sched.want_swap = swap;
+        u_sched.want_boundary = 1;
+      end
+      if (k == RELOCK_ORBIT) begin
+        wait_number(ORBIT / 2);
+        u_sched.want_relock = 1;
+      end
+      if (k == RESET_ORBIT) begin
+        wait_number(ORBIT / 2 + 1);
+        repeat ($urandom_range(0, 9)) @(negedge clk);
+        rst_n = 0;
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+        shadow_reset();
+        model_reset();
+        rst_n = 1;
+        lock_up(1);
+      end
+    end
+    wait_number(0);
+    wait_number(ORBIT / 2);
+    $display("%s: %0d events, %0d boundaries, %0d re-locks", NAME, events, u_sched.boundary_count,
+             u_sched.relock_count);
+    $display("%s: missing %0d, tag %0d, parity %0d, overrun %0d, masked %0d, bit-masked %0d", NAME,
+             cov_missing, cov_tag, cov_parity, cov_overrun, cov_masked, cov_bit_mask);
+    $display("%s: delay 0 phase 9 %0d, delay 0 phase 0 %0d, delay 1 %0d, delay 63 %0d", NAME,
+             cov_delay0_phase9, cov_delay0_phase0, cov_delay1, cov_delay63);
+    $display("%s: first events after a lock %0d (%0d with the phase lock), delay changes %0d",
+             NAME, cov_first_event, cov_lock_at_once, cov_delay_change);
+    if (cov_missing == 0 || cov_tag == 0 || cov_parity == 0 || cov_overrun == 0 || cov_masked == 0 ||
+        cov_bit_mask == 0 || cov_delay0_phase9 == 0 || cov_delay0_phase0 == 0 || cov_delay1 == 0 ||
+        cov_delay63 == 0 || cov_first_event == 0 || cov_delay_change == 0 ||
+        (RESET_ORBIT >= 0 && cov_lock_at_once == 0)) begin
+      errors++;
+      $error("%s: a case was not exercised", NAME);
+    end
+    if (STRESS) begin
+      if (m_missing[IN_PORTS-3] != 65535 || m_tag[IN_PORTS-2] != 65535 ||
+          m_overrun[IN_PORTS-2] != 65535 || m_parity[IN_PORTS-1] != 65535) begin
+        errors++;
+        $error("%s: counters did not saturate: missing %0d, tag %0d, overrun %0d, parity %0d",
+               NAME, m_missing[IN_PORTS-3], m_tag[IN_PORTS-2], m_overrun[IN_PORTS-2],
+               m_parity[IN_PORTS-1]);
+      end
+    end
+    done = 1;
+  end
+
+endmodule
+
+module tb;
+  logic clk = 0;
+  bit   done_short;
+  bit   done_full;
+
+  always #5 clk = !clk;
+
+  aln_env #(
+      .IN_PORTS(5),
+      .ORBIT(20),
+      .ORBITS(3500),
+      .RESET_ORBIT(60),
+      .RELOCK_ORBIT(1000),
+      .STRESS(1),
+      .NAME("short")
+  ) u_short (
+      .clk (clk),
+      .done(done_short)
+  );
+
+  aln_env #(
+      .IN_PORTS(12),
+      .ORBIT(3564),
+      .ORBITS(6),
+      .RESET_ORBIT(3),
+      .RELOCK_ORBIT(4),
+      .STRESS(0),
+      .NAME("full")
+  ) u_full (
+      .clk (clk),
+      .done(done_full)
+  );
+
+  initial begin
+    fork
+      wait (done_short && done_full);
+      begin
+        repeat (1200000) @(posedge clk);
+        $fatal(1, "watchdog: test did not finish");
+      end
+    join_any
+    if (u_short.errors == 0 && u_full.errors == 0) $display("TEST PASSED");
+    else $error("%0d mismatches", u_short.errors + u_full.errors);
+    $finish;
+  end
+
+endmodule

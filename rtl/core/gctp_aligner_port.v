@@ -1,0 +1,229 @@
+// One aligner port: capture, 64-crossing delay buffer, checks, masks and error counters.
+module gctp_aligner_port #(
+    parameter integer ORBIT = 3564
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // SCHEDULE STROBES
+    input wire capture_en,
+    input wire step_load,
+    input wire step_read,
+    input wire step_last,
+    input wire cfg_swap,
+    input wire count_en,
+    input wire overrun_en,
+    input wire [11:0] event_bcid,
+
+    // BUFFER POINTERS
+    input wire [5:0] wr_ptr,
+    input wire [6:0] fill,
+
+    // INPUT PORT
+    input wire s_valid,
+    input wire [31:0] s_data,
+    input wire [11:0] s_tag,
+    input wire s_parity,
+
+    // SHADOW CONFIGURATION
+    input wire [5:0] cfg_delay,
+    input wire [11:0] cfg_tag_offset,
+    input wire cfg_error_mask,
+    input wire [31:0] cfg_bit_mask,
+
+    // RESULTS
+    output wire [31:0] bits,
+    output wire [15:0] tag_errors,
+    output wire [15:0] parity_errors,
+    output wire [15:0] missing_words,
+    output wire [15:0] overruns,
+    output wire port_error
+);
+
+  // Shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gctp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // BUFFER ENTRY FIELDS
+  localparam integer ENTRY_W = 46;
+  localparam integer DATA_LO = 0;
+  localparam integer TAG_LO = 32;
+  localparam integer PERR_BIT = 44;
+  localparam integer CAPT_BIT = 45;
+  localparam [12:0] ORBIT_LEN = ORBIT[12:0];
+  localparam [15:0] COUNT_MAX = 16'hFFFF;
+
+  // ACTIVE CONFIGURATION
+  reg [5:0] delay_reg;
+  reg [11:0] offset_reg;
+  reg error_mask_reg;
+  reg [31:0] bit_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delay_reg <= 6'd0;
+      offset_reg <= 12'd0;
+      error_mask_reg <= 1'b0;
+      bit_mask_reg <= 32'hFFFFFFFF;
+    end else if (step_load && cfg_swap) begin
+      delay_reg <= cfg_delay;
+      offset_reg <= cfg_tag_offset;
+      error_mask_reg <= cfg_error_mask;
+      bit_mask_reg <= cfg_bit_mask;
+    end
+  end
+
+  // CAPTURE
+  reg cap_valid_reg;
+  reg [31:0] cap_data_reg;
+  reg [11:0] cap_tag_reg;
+  reg cap_perr_reg;
+
+  wire in_word = capture_en && s_valid;
+  wire in_take = in_word && !cap_valid_reg;
+  wire in_overrun = in_word && cap_valid_reg;
+  wire in_perr = ^{s_data, s_tag, s_parity};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cap_valid_reg <= 1'b0;
+    end else if (step_last) begin
+      cap_valid_reg <= 1'b0;
+    end else if (in_take) begin
+      cap_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_take) begin
+      cap_data_reg <= s_data;
+      cap_tag_reg  <= s_tag;
+      cap_perr_reg <= in_perr;
+    end
+  end
+
+  // Words of the closing crossing, including one arriving in its last phase.
+  wire cur_valid = cap_valid_reg || in_take;
+  wire [31:0] cur_data = cap_valid_reg ? cap_data_reg : s_data;
+  wire [11:0] cur_tag = cap_valid_reg ? cap_tag_reg : s_tag;
+  wire cur_perr = cap_valid_reg ? cap_perr_reg : in_perr;
+  wire [ENTRY_W-1:0] cur_entry = cur_valid ? {1'b1, cur_perr, cur_tag, cur_data} : {ENTRY_W{1'b0}};
+
+  // DELAY BUFFER
+  wire [5:0] rd_addr = wr_ptr - delay_reg;
+  wire rd_en = step_read && (delay_reg != 6'd0);
+  wire [ENTRY_W-1:0] rd_entry;
+
+  gctp_ram_sp #(
+      .DEPTH (GCTP_DELAY_DEPTH),
+      .WIDTH (ENTRY_W),
+      .ADDR_W(GCTP_DELAY_W)
+  ) u_buffer (
+      .clk  (clk),
+      .en   (step_last || rd_en),
+      .we   (step_last),
+      .addr (step_last ? wr_ptr : rd_addr),
+      .wdata(cur_entry),
+      .rdata(rd_entry)
+  );
+
+  // Entries older than the last reset or phase lock read as not captured.
+  reg rd_filled_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_filled_reg <= 1'b0;
+    end else if (step_read) begin
+      rd_filled_reg <= ({1'b0, delay_reg} <= fill);
+    end
+  end
+
+  // EXPECTED TAG
+  wire [12:0] tag_sum = {1'b0, event_bcid} + {1'b0, offset_reg};
+  wire tag_wrap = tag_sum >= ORBIT_LEN;
+  wire [11:0] tag_wrapped = tag_sum[11:0] - ORBIT_LEN[11:0];
+  reg [11:0] exp_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_tag_reg <= 12'd0;
+    end else if (step_read) begin
+      exp_tag_reg <= tag_wrap ? tag_wrapped : tag_sum[11:0];
+    end
+  end
+
+  // CHECKS AND MASKS
+  wire sel_direct = (delay_reg == 6'd0);
+  wire sel_capt = sel_direct ? cur_valid : (rd_filled_reg && rd_entry[CAPT_BIT]);
+  wire sel_perr = sel_direct ? cur_perr : rd_entry[PERR_BIT];
+  wire [11:0] sel_tag = sel_direct ? cur_tag : rd_entry[TAG_LO+:GCTP_TAG_W];
+  wire [31:0] sel_data = sel_direct ? cur_data : rd_entry[DATA_LO+:GCTP_PORT_BITS];
+
+  wire missing_next = !sel_capt;
+  wire tag_err_next = sel_capt && (sel_tag != exp_tag_reg);
+  wire parity_err_next = sel_capt && sel_perr;
+  wire any_err_next = missing_next || tag_err_next || parity_err_next;
+  wire data_used = sel_capt && !(error_mask_reg && any_err_next);
+
+  reg [31:0] bits_reg;
+  reg missing_reg;
+  reg tag_err_reg;
+  reg parity_err_reg;
+
+  // The reset state presents a missing word, for an event in the first locked crossing.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bits_reg <= 32'd0;
+      missing_reg <= 1'b1;
+      tag_err_reg <= 1'b0;
+      parity_err_reg <= 1'b0;
+    end else if (step_last) begin
+      bits_reg <= data_used ? (sel_data & bit_mask_reg) : 32'd0;
+      missing_reg <= missing_next;
+      tag_err_reg <= tag_err_next;
+      parity_err_reg <= parity_err_next;
+    end
+  end
+
+  // ERROR COUNTERS
+  reg [15:0] tag_count_reg;
+  reg [15:0] parity_count_reg;
+  reg [15:0] missing_count_reg;
+  reg [15:0] overrun_count_reg;
+  reg port_error_reg;
+
+  wire count_overrun = overrun_en && in_overrun;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_count_reg <= 16'd0;
+      parity_count_reg <= 16'd0;
+      missing_count_reg <= 16'd0;
+      overrun_count_reg <= 16'd0;
+      port_error_reg <= 1'b0;
+    end else begin
+      if (count_en && tag_err_reg && (tag_count_reg != COUNT_MAX)) begin
+        tag_count_reg <= tag_count_reg + 16'd1;
+      end
+      if (count_en && parity_err_reg && (parity_count_reg != COUNT_MAX)) begin
+        parity_count_reg <= parity_count_reg + 16'd1;
+      end
+      if (count_en && missing_reg && (missing_count_reg != COUNT_MAX)) begin
+        missing_count_reg <= missing_count_reg + 16'd1;
+      end
+      if (count_overrun && (overrun_count_reg != COUNT_MAX)) begin
+        overrun_count_reg <= overrun_count_reg + 16'd1;
+      end
+      port_error_reg <= (count_en && (missing_reg || tag_err_reg || parity_err_reg)) || count_overrun;
+    end
+  end
+
+  assign bits = bits_reg;
+  assign tag_errors = tag_count_reg;
+  assign parity_errors = parity_count_reg;
+  assign missing_words = missing_count_reg;
+  assign overruns = overrun_count_reg;
+  assign port_error = port_error_reg;
+
+endmodule
