@@ -443,8 +443,10 @@ is cleared. At the boundary:
 ``LB_CMD.release`` clears ``LB_STATUS.unreleased``; it is ignored when nothing is unreleased.
 
 *Host hold window.* From phase 0 of local crossing ORBIT - 4 until the end of local crossing 5 of the
-next orbit, in every orbit once the crossing counter is locked, writes to shadowed registers, to tables, to ``LB_ARM`` and to ``LB_CMD`` are
-held, and so are table reads. A held access completes after the window. Other accesses are served
+next orbit, in every orbit once the crossing counter is locked, writes to shadowed registers (also
+``HIST_SEL``), to tables, to ``LB_ARM`` and to ``LB_CMD`` are held, and so are table reads. The control
+port looks at the window one cycle late: such an access can still take effect or start in phase 0 of
+crossing ORBIT - 4, and one can still be held in phase 0 of crossing 6. A held access completes after the window. Other accesses are served
 normally. Because of the window, a host access never meets a swap: an access completing before the
 window lands in the bank that is shadow before the boundary, an access completing after it in the
 bank that is shadow after it.
@@ -507,8 +509,11 @@ protection signals are not present). Address bits 1:0 are ignored.
 - Accesses are served one at a time, in order of arrival. When a read address and a write (address
   and data) are both waiting in the same cycle, the write is served first, so the read returns the
   written value.
-- A register write takes effect in the cycle ``BVALID`` is first high, and a read returns the value at
-  the cycle ``RVALID`` is first high.
+- A register write takes effect in the cycle ``BVALID`` is first high, and a read returns the value the
+  register held in the cycle before ``RVALID`` is first high.
+- A write is taken in when the later of its address and data handshakes is done. Only one write and
+  one read are open at a time: a new address is accepted once the previous response has been taken. A
+  read that arrives behind a held write waits for it.
 - ``WSTRB`` is honoured per byte for registers. Table writes write the whole word.
 - A read of an unmapped address returns SLVERR with data 0. A write to an unmapped or read-only
   address returns SLVERR and changes nothing. Table addresses beyond the build's items or terms are

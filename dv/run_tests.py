@@ -9,7 +9,7 @@ import sys
 import time
 from pathlib import Path
 
-KINDS = ("sim", "model")
+KINDS = ("sim", "model", "script")
 DEFAULT_TIMEOUT = 600
 BAD_WORDS = re.compile(r"\b(ERROR|FATAL)\b")
 
@@ -34,6 +34,8 @@ class Test:
                 self.plusargs.append(arg)
             else:
                 self.problem = f"unknown argument {arg}"
+        if kind == "script" and not self.seeds:
+            self.seeds = [1]
         if not self.seeds and self.problem is None:
             self.problem = "no seed given"
 
@@ -115,6 +117,11 @@ def run_test(test, log_dir, sim_command):
         if test.problem:
             log.write(f"{test.problem}\n")
             return test.problem
+        if test.kind == "script":
+            returncode, text, timed_out = run_command(
+                f"{sys.executable} {test.directory}", dict(os.environ), log, test.timeout
+            )
+            return check_output(text, returncode, timed_out, test.timeout, True)
         files = test.directory / "files.f"
         if not files.exists():
             log.write(f"{files} is missing\n")

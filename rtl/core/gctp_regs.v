@@ -1,0 +1,372 @@
+// AXI4-Lite control registers, shadow copies and host table access.
+module gctp_regs #(
+    parameter integer ITEMS = 1024,
+    /* verilator lint_off UNUSEDPARAM */
+    // The matrix checks term indices itself, so TERMS only keeps the parameter list uniform.
+    parameter integer TERMS = 256,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter integer PARTS = 4,
+    parameter integer IN_PORTS = 12,
+    parameter integer TW_PORTS = 32,
+    parameter integer STANDALONE = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-LITE SLAVE
+    input wire [19:0] s_axil_awaddr,
+    input wire s_axil_awvalid,
+    output wire s_axil_awready,
+    input wire [31:0] s_axil_wdata,
+    input wire [3:0] s_axil_wstrb,
+    input wire s_axil_wvalid,
+    output wire s_axil_wready,
+    output wire [1:0] s_axil_bresp,
+    output wire s_axil_bvalid,
+    input wire s_axil_bready,
+    input wire [19:0] s_axil_araddr,
+    input wire s_axil_arvalid,
+    output wire s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [1:0] s_axil_rresp,
+    output wire s_axil_rvalid,
+    input wire s_axil_rready,
+    output wire irq,
+
+    // HOST TABLE ACCESS, ONE VALID BIT PER UNIT
+    input wire host_hold,
+    output wire [3:0] host_valid,
+    output wire host_write,
+    output wire [17:0] host_addr,
+    output wire [31:0] host_wdata,
+    input wire [3:0] host_ack,
+    input wire [3:0] host_err,
+    input wire [4*32-1:0] host_rdata,
+
+    // TIMING GENERATOR
+    output wire [3:0] cfg_relock_count,
+    output wire [11:0] cfg_bcr_crossing,
+    output wire cfg_bcr_periodic,
+    output wire cmd_bcr_request,
+    output wire [12*PARTS-1:0] cfg_ecr_crossing,
+    output wire [PARTS-1:0] cfg_ecr_periodic,
+    output wire [PARTS-1:0] cmd_ecr_request,
+    output wire [16*PARTS-1:0] cfg_ecr_period,
+    output wire [8*PARTS-1:0] cfg_ecr_guard_before,
+    output wire [8*PARTS-1:0] cfg_ecr_guard_after,
+    output wire cfg_lb_auto,
+    output wire [23:0] cfg_lb_orbits,
+    output wire cmd_lb_close,
+    output wire cmd_lb_release,
+    output wire [6:0] cfg_lb_arm,
+    input wire [6:0] lb_arm_clear,
+    output wire [2*TW_PORTS-1:0] cfg_port_partition,
+    input wire st_phase_locked,
+    input wire st_xing_locked,
+    input wire st_orbit_busy,
+    input wire [11:0] st_crossing,
+    input wire [31:0] st_orbit_number,
+    input wire [31:0] st_phase_errors,
+    input wire [31:0] st_early_orbits,
+    input wire [31:0] st_missing_orbits,
+    input wire [31:0] st_relocks,
+    input wire st_bcr_pending,
+    input wire [PARTS-1:0] st_ecr_pending,
+    input wire [32*PARTS-1:0] st_l1id,
+    input wire st_lb_waiting,
+    input wire st_lb_unreleased,
+    input wire st_lb_decided,
+    input wire st_lb_close_pending,
+    input wire [31:0] st_lb_number,
+    input wire [31:0] st_lb_closed_number,
+    input wire [31:0] st_lb_closed_first_orbit,
+    input wire [31:0] st_lb_closed_orbits,
+    input wire ev_phase_error,
+    input wire ev_early_orbit,
+    input wire ev_missing_orbit,
+    input wire ev_relock,
+    input wire ev_block_closed,
+    input wire ev_boundary_waiting,
+
+    // ALIGNER
+    output wire [6*IN_PORTS-1:0] cfg_align_delay,
+    output wire [12*IN_PORTS-1:0] cfg_align_tag_offset,
+    output wire [IN_PORTS-1:0] cfg_align_error_mask,
+    output wire [32*IN_PORTS-1:0] cfg_align_bit_mask,
+    input wire [16*IN_PORTS-1:0] st_align_tag_errors,
+    input wire [16*IN_PORTS-1:0] st_align_parity_errors,
+    input wire [16*IN_PORTS-1:0] st_align_missing_words,
+    input wire [16*IN_PORTS-1:0] st_align_overruns,
+    input wire [IN_PORTS-1:0] ev_align_port_error,
+
+    // GENERATORS
+    output wire [4*32-1:0] cfg_rgen_seed,
+    output wire [4*24-1:0] cfg_rgen_thresh,
+    output wire [2*16-1:0] cfg_pgen_period,
+    output wire [2*12-1:0] cfg_pgen_start,
+
+    // VETO
+    output wire [PARTS-1:0] cfg_readout_busy_en,
+    output wire [PARTS-1:0] cfg_orbit_busy_en,
+    output wire [PARTS-1:0] cfg_ecr_guard_en,
+    output wire [4*PARTS-1:0] cfg_bucket_mask,
+    output wire [TW_PORTS*PARTS-1:0] cfg_busy_mask,
+    output wire [16*PARTS-1:0] cfg_deadtime,
+    output wire [24*PARTS-1:0] cfg_bucket_limit,
+    output wire [64*PARTS-1:0] cfg_bucket_window,
+    output wire [PARTS-1:0] cfg_ondemand,
+
+    // CALIBRATION, READOUT, MONITORS, HISTOGRAMS
+    output wire [3:0] cfg_cal_group,
+    output wire cfg_cal_enable,
+    output wire [15:0] cfg_cal_modulus,
+    output wire [15:0] cfg_cal_turn,
+    output wire [TW_PORTS-1:0] cfg_cal_requesters,
+    output wire [1:0] cfg_ro_window,
+    output wire [3:0] cfg_ro_enable,
+    input wire [31:0] st_ro_status,
+    input wire ev_readout_overflow,
+    output wire [23:0] cfg_freq_gate,
+    input wire [31:0] st_freq_count,
+    input wire st_freq_valid,
+    input wire ev_freq_done,
+    output wire [4:0] cfg_busy_mon_k,
+    input wire [32*TW_PORTS-1:0] st_busy_fraction,
+    output wire [48*32-1:0] cfg_hist_sel,
+    input wire [31:0] st_mon_status
+);
+
+  // Shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gctp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ACCESS SEQUENCE
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_EXEC = 2'd1;
+  localparam [1:0] STATE_HOST = 2'd2;
+
+  wire acc_start;
+  wire [17:0] acc_start_addr;
+  wire acc_write;
+  wire [31:0] acc_wdata;
+  wire [3:0] acc_wstrb;
+  wire acc_done;
+  wire acc_err;
+  wire [31:0] acc_rdata;
+
+  wire sel_register;
+  wire sel_table;
+  wire sel_read_only;
+  wire sel_held;
+  wire [1:0] sel_unit;
+  wire [31:0] reg_rdata;
+
+  reg [1:0] state_reg;
+  reg [17:0] addr_reg;
+  reg [GCTP_HOST_UNITS-1:0] host_valid_reg;
+
+  // AXI4-LITE FRONT END
+  gctp_regs_axil u_axil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .acc_start(acc_start),
+      .acc_start_addr(acc_start_addr),
+      .acc_write(acc_write),
+      .acc_wdata(acc_wdata),
+      .acc_wstrb(acc_wstrb),
+      .acc_done(acc_done),
+      .acc_err(acc_err),
+      .acc_rdata(acc_rdata)
+  );
+
+  // SEQUENCER
+  // Held accesses look at host_hold in the cycle before they take effect, so one can still land
+  // in the first cycle of the window. The boundary decision comes a crossing later.
+  wire exec = state_reg == STATE_EXEC;
+  wire reg_error = !sel_table && (!sel_register || (acc_write && sel_read_only));
+  wire reg_wait = sel_register && acc_write && sel_held && host_hold;
+  wire reg_done = exec && !sel_table && !reg_wait;
+  wire host_start = exec && sel_table && !host_hold;
+  wire host_done = (state_reg == STATE_HOST) && |(host_valid_reg & host_ack);
+  wire commit = reg_done && acc_write && !reg_error;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= STATE_IDLE;
+      host_valid_reg <= {GCTP_HOST_UNITS{1'b0}};
+    end else begin
+      case (state_reg)
+        STATE_IDLE: begin
+          if (acc_start) begin
+            state_reg <= STATE_EXEC;
+          end
+        end
+        STATE_EXEC: begin
+          if (reg_done) begin
+            state_reg <= STATE_IDLE;
+          end else if (host_start) begin
+            state_reg <= STATE_HOST;
+            host_valid_reg <= {{(GCTP_HOST_UNITS - 1) {1'b0}}, 1'b1} << sel_unit;
+          end
+        end
+        default: begin
+          if (host_done) begin
+            state_reg      <= STATE_IDLE;
+            host_valid_reg <= {GCTP_HOST_UNITS{1'b0}};
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (acc_start) begin
+      addr_reg <= acc_start_addr;
+    end
+  end
+
+  // HOST TABLE BUS
+  reg [31:0] host_word;
+  integer u;
+
+  always @* begin
+    host_word = 32'd0;
+    for (u = 0; u < GCTP_HOST_UNITS; u = u + 1) begin
+      host_word = host_word | (host_rdata[32*u+:32] & {32{host_valid_reg[u]}});
+    end
+  end
+
+  assign host_valid = host_valid_reg;
+  assign host_write = acc_write;
+  assign host_addr = addr_reg;
+  assign host_wdata = acc_wdata;
+
+  assign acc_done = reg_done || host_done;
+  assign acc_err = reg_done ? reg_error : |(host_valid_reg & host_err);
+  assign acc_rdata = reg_done ? reg_rdata : host_word;
+
+  // REGISTER FILE
+  gctp_regs_file #(
+      .ITEMS(ITEMS),
+      .PARTS(PARTS),
+      .IN_PORTS(IN_PORTS),
+      .TW_PORTS(TW_PORTS),
+      .STANDALONE(STANDALONE)
+  ) u_file (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(acc_start),
+      .load_addr(acc_start_addr),
+      .sel_register(sel_register),
+      .sel_table(sel_table),
+      .sel_read_only(sel_read_only),
+      .sel_held(sel_held),
+      .sel_unit(sel_unit),
+      .commit(commit),
+      .wdata(acc_wdata),
+      .wstrb(acc_wstrb),
+      .rdata(reg_rdata),
+      .irq(irq),
+      .cfg_relock_count(cfg_relock_count),
+      .cfg_bcr_crossing(cfg_bcr_crossing),
+      .cfg_bcr_periodic(cfg_bcr_periodic),
+      .cmd_bcr_request(cmd_bcr_request),
+      .cfg_ecr_crossing(cfg_ecr_crossing),
+      .cfg_ecr_periodic(cfg_ecr_periodic),
+      .cmd_ecr_request(cmd_ecr_request),
+      .cfg_ecr_period(cfg_ecr_period),
+      .cfg_ecr_guard_before(cfg_ecr_guard_before),
+      .cfg_ecr_guard_after(cfg_ecr_guard_after),
+      .cfg_lb_auto(cfg_lb_auto),
+      .cfg_lb_orbits(cfg_lb_orbits),
+      .cmd_lb_close(cmd_lb_close),
+      .cmd_lb_release(cmd_lb_release),
+      .cfg_lb_arm(cfg_lb_arm),
+      .lb_arm_clear(lb_arm_clear),
+      .cfg_port_partition(cfg_port_partition),
+      .st_phase_locked(st_phase_locked),
+      .st_xing_locked(st_xing_locked),
+      .st_orbit_busy(st_orbit_busy),
+      .st_crossing(st_crossing),
+      .st_orbit_number(st_orbit_number),
+      .st_phase_errors(st_phase_errors),
+      .st_early_orbits(st_early_orbits),
+      .st_missing_orbits(st_missing_orbits),
+      .st_relocks(st_relocks),
+      .st_bcr_pending(st_bcr_pending),
+      .st_ecr_pending(st_ecr_pending),
+      .st_l1id(st_l1id),
+      .st_lb_waiting(st_lb_waiting),
+      .st_lb_unreleased(st_lb_unreleased),
+      .st_lb_decided(st_lb_decided),
+      .st_lb_close_pending(st_lb_close_pending),
+      .st_lb_number(st_lb_number),
+      .st_lb_closed_number(st_lb_closed_number),
+      .st_lb_closed_first_orbit(st_lb_closed_first_orbit),
+      .st_lb_closed_orbits(st_lb_closed_orbits),
+      .ev_phase_error(ev_phase_error),
+      .ev_early_orbit(ev_early_orbit),
+      .ev_missing_orbit(ev_missing_orbit),
+      .ev_relock(ev_relock),
+      .ev_block_closed(ev_block_closed),
+      .ev_boundary_waiting(ev_boundary_waiting),
+      .cfg_align_delay(cfg_align_delay),
+      .cfg_align_tag_offset(cfg_align_tag_offset),
+      .cfg_align_error_mask(cfg_align_error_mask),
+      .cfg_align_bit_mask(cfg_align_bit_mask),
+      .st_align_tag_errors(st_align_tag_errors),
+      .st_align_parity_errors(st_align_parity_errors),
+      .st_align_missing_words(st_align_missing_words),
+      .st_align_overruns(st_align_overruns),
+      .ev_align_port_error(ev_align_port_error),
+      .cfg_rgen_seed(cfg_rgen_seed),
+      .cfg_rgen_thresh(cfg_rgen_thresh),
+      .cfg_pgen_period(cfg_pgen_period),
+      .cfg_pgen_start(cfg_pgen_start),
+      .cfg_readout_busy_en(cfg_readout_busy_en),
+      .cfg_orbit_busy_en(cfg_orbit_busy_en),
+      .cfg_ecr_guard_en(cfg_ecr_guard_en),
+      .cfg_bucket_mask(cfg_bucket_mask),
+      .cfg_busy_mask(cfg_busy_mask),
+      .cfg_deadtime(cfg_deadtime),
+      .cfg_bucket_limit(cfg_bucket_limit),
+      .cfg_bucket_window(cfg_bucket_window),
+      .cfg_ondemand(cfg_ondemand),
+      .cfg_cal_group(cfg_cal_group),
+      .cfg_cal_enable(cfg_cal_enable),
+      .cfg_cal_modulus(cfg_cal_modulus),
+      .cfg_cal_turn(cfg_cal_turn),
+      .cfg_cal_requesters(cfg_cal_requesters),
+      .cfg_ro_window(cfg_ro_window),
+      .cfg_ro_enable(cfg_ro_enable),
+      .st_ro_status(st_ro_status),
+      .ev_readout_overflow(ev_readout_overflow),
+      .cfg_freq_gate(cfg_freq_gate),
+      .st_freq_count(st_freq_count),
+      .st_freq_valid(st_freq_valid),
+      .ev_freq_done(ev_freq_done),
+      .cfg_busy_mon_k(cfg_busy_mon_k),
+      .st_busy_fraction(st_busy_fraction),
+      .cfg_hist_sel(cfg_hist_sel),
+      .st_mon_status(st_mon_status)
+  );
+
+endmodule
