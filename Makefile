@@ -54,6 +54,12 @@ test:
 test-%:
 	@$(PYTHON) dv/run_tests.py $*
 
+# TARGETS OF THE SPECIFICATION
+.PHONY: prescale-accuracy
+prescale-accuracy:
+	@$(PYTHON) dv/run_tests.py prescale_accuracy
+	@grep '^segment' build/test/prescale_accuracy.log
+
 # MUTANTS
 # Draws add rows to the table and never change existing ones.
 MUTANT_COUNT ?= 30

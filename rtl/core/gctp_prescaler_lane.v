@@ -1,0 +1,207 @@
+// One prescaler lane: its eight items' tables, accumulators, xorshift state and accept decision.
+module gctp_prescaler_lane #(
+    parameter integer LANE = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // READ STAGE
+    input wire read_valid,
+    input wire [2:0] read_slot,
+    input wire read_load,
+    input wire read_clear,
+    input wire read_tbp,
+    input wire [3:0] read_entry,
+
+    // DECISION STAGE
+    input wire decide_valid,
+    input wire [2:0] decide_slot,
+    input wire decide_clear,
+    output wire tap,
+
+    // HOST
+    input wire write_prescale,
+    input wire write_mode,
+    input wire write_seed,
+    input wire [3:0] write_entry,
+    input wire [31:0] write_data,
+    input wire [24:0] write_cut,
+    input wire [1:0] host_kind,
+    output wire [31:0] host_word
+);
+
+  // Shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gctp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENTRIES = 2 * GCTP_SLOTS;
+  localparam integer ACC_W = GCTP_PS_W + 1;
+  localparam [ACC_W-1:0] ACC_STEP = 33'd256;
+  localparam [31:0] STATE_RESET = GCTP_PS_SEED_STEP * (LANE + 1);
+
+  localparam [1:0] KIND_PRESCALE = 2'd0;
+  localparam [1:0] KIND_MODE = 2'd1;
+  localparam [1:0] KIND_CUT = 2'd2;
+
+  // TABLES, INDEXED BY {BANK, SLOT}
+  wire [ENTRIES*GCTP_PS_W-1:0] prescale_flat;
+  wire [ENTRIES*GCTP_CUT_W-1:0] cut_flat;
+  wire [ENTRIES-1:0] mode_flat;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      reg [GCTP_PS_W-1:0] prescale_reg;
+      reg [GCTP_CUT_W-1:0] cut_reg;
+      reg mode_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          prescale_reg <= {GCTP_PS_W{1'b0}};
+          cut_reg <= {GCTP_CUT_W{1'b0}};
+          mode_reg <= 1'b0;
+        end else begin
+          if (write_prescale && write_entry == entry) begin
+            prescale_reg <= write_data;
+            cut_reg <= write_cut;
+          end
+          if (write_mode && write_entry == entry) begin
+            mode_reg <= write_data[0];
+          end
+        end
+      end
+
+      assign prescale_flat[GCTP_PS_W*entry+:GCTP_PS_W] = prescale_reg;
+      assign cut_flat[GCTP_CUT_W*entry+:GCTP_CUT_W] = cut_reg;
+      assign mode_flat[entry] = mode_reg;
+    end
+  endgenerate
+
+  // SEED SHADOW
+  reg [31:0] seed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seed_reg <= 32'd0;
+    end else if (write_seed) begin
+      seed_reg <= write_data;
+    end
+  end
+
+  // XORSHIFT STATE, ONE STEP A BEAT
+  reg  [31:0] state_reg;
+  wire [31:0] seed_fixed;
+  wire [31:0] state_base;
+  wire [31:0] shift_a;
+  wire [31:0] shift_b;
+  wire [31:0] state_step;
+
+  assign seed_fixed = (seed_reg == 32'd0) ? GCTP_SEED_ZERO_FIX : seed_reg;
+  assign state_base = read_load ? seed_fixed : state_reg;
+  assign shift_a = state_base ^ (state_base << 13);
+  assign shift_b = shift_a ^ (shift_a >> 17);
+  assign state_step = shift_b ^ (shift_b << 5);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_RESET;
+    end else if (read_valid) begin
+      state_reg <= state_step;
+    end
+  end
+
+  // ACCUMULATORS, ONE PER SLOT
+  wire [GCTP_SLOTS*ACC_W-1:0] acc_flat;
+  wire [ACC_W-1:0] acc_read;
+  wire [ACC_W-1:0] acc_next;
+  wire acc_update;
+
+  // READ STAGE REGISTERS
+  // They load in every cycle, so the host can sample the shadow entry in a cycle without a beat.
+  reg [GCTP_PS_W-1:0] prescale_rd_reg;
+  reg [GCTP_CUT_W-1:0] cut_rd_reg;
+  reg mode_rd_reg;
+  reg zero_rd_reg;
+  reg small_rd_reg;
+  reg [GCTP_RND_W-1:0] random_rd_reg;
+  reg [ACC_W-1:0] sum_rd_reg;
+  reg tbp_rd_reg;
+  wire [GCTP_PS_W-1:0] prescale_read;
+
+  assign prescale_read = prescale_flat[GCTP_PS_W*read_entry+:GCTP_PS_W];
+  assign acc_read = read_clear ? {ACC_W{1'b0}} : acc_flat[ACC_W*read_slot+:ACC_W];
+
+  always @(posedge clk) begin
+    prescale_rd_reg <= prescale_read;
+    cut_rd_reg <= cut_flat[GCTP_CUT_W*read_entry+:GCTP_CUT_W];
+    mode_rd_reg <= mode_flat[read_entry];
+    zero_rd_reg <= prescale_read == 32'd0;
+    small_rd_reg <= prescale_read[GCTP_PS_W-1:GCTP_PS_FRAC_W] == 24'd0;
+    random_rd_reg <= state_step[31:32-GCTP_RND_W];
+    sum_rd_reg <= acc_read + ACC_STEP;
+    tbp_rd_reg <= read_tbp;
+  end
+
+  // DECISION
+  wire acc_reached;
+  wire [GCTP_PS_FRAC_W-1:0] acc_remainder;
+  wire random_accept;
+  wire accept;
+  reg tap_reg;
+
+  assign acc_reached = sum_rd_reg >= {1'b0, prescale_rd_reg};
+  assign random_accept = {1'b0, random_rd_reg} < cut_rd_reg;
+  assign accept = !zero_rd_reg && (small_rd_reg || (mode_rd_reg ? acc_reached : random_accept));
+  assign acc_update = decide_valid && tbp_rd_reg && mode_rd_reg && !small_rd_reg;
+  // The accumulator stays below its prescale, so a sum that reaches the prescale exceeds it by
+  // less than 256 and only the low byte of the difference is needed. This keeps the wide
+  // subtraction off the decision path.
+  assign acc_remainder = sum_rd_reg[GCTP_PS_FRAC_W-1:0] - prescale_rd_reg[GCTP_PS_FRAC_W-1:0];
+  assign acc_next = acc_reached ? {{(ACC_W - GCTP_PS_FRAC_W) {1'b0}}, acc_remainder} : sum_rd_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tap_reg <= 1'b0;
+    end else begin
+      tap_reg <= decide_valid && tbp_rd_reg && accept;
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < GCTP_SLOTS; slot = slot + 1) begin : g_acc
+      reg [ACC_W-1:0] acc_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          acc_reg <= {ACC_W{1'b0}};
+        end else if (decide_valid && decide_slot == slot) begin
+          if (acc_update) begin
+            acc_reg <= acc_next;
+          end else if (decide_clear) begin
+            acc_reg <= {ACC_W{1'b0}};
+          end
+        end
+      end
+
+      assign acc_flat[ACC_W*slot+:ACC_W] = acc_reg;
+    end
+  endgenerate
+
+  // HOST READ WORD
+  reg [31:0] host_word_mux;
+
+  always @(*) begin
+    case (host_kind)
+      KIND_PRESCALE: host_word_mux = prescale_rd_reg;
+      KIND_MODE: host_word_mux = {31'd0, mode_rd_reg};
+      KIND_CUT: host_word_mux = {7'd0, cut_rd_reg};
+      default: host_word_mux = seed_reg;
+    endcase
+  end
+
+  assign tap = tap_reg;
+  assign host_word = host_word_mux;
+
+endmodule
