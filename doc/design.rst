@@ -19,7 +19,7 @@ local crossing c. Streams are the exception: they carry one slot per beat with a
    * - local crossing
      - work on event n
    * - n - 2
-     - bunch-group word of event n read (phase 0), from the bank active for event n
+     - bunch-group word of event n read (phase 1), from the bank active for event n
    * - n - 1
      - aligner reads the delay buffers, generators step, calibration arbiter grants
    * - n
@@ -64,6 +64,11 @@ Signals from ``gctp_timing``:
 
 A unit that prepares event n in crossing n - k knows that event n starts a block when
 ``blk_decided`` is high and the flywheel number of crossing n is 0.
+
+The orbit pulse is read in phase 0, so in a crossing where the crossing counter locks or re-locks,
+``xing_valid``, ``xing_bcid``, the two predictions and ``host_hold`` change at phase 1 instead of
+phase 0. A unit that samples them in phase 0 of such a crossing sees the old values. ``blk_first`` is
+raised at block boundaries only, not at the crossing lock where block 0 starts.
 
 Streams
 -------

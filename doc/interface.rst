@@ -188,7 +188,7 @@ Presenting a word for event crossing n, the aligner checks:
 - *Missing*: no word was captured in crossing n - 1 - d, or that crossing was before the last reset
   or before the phase lock. Words that arrive before the phase lock are ignored.
 - *Tag*: the tag must equal (n + ``ALIGN_CFG.tag_offset``) mod ORBIT, where n is the event crossing
-  number. The offset is 0 to ORBIT-1; a larger offset has ORBIT subtracted once.
+  number. The offset is 0 to 2·ORBIT-1 (an offset of ORBIT or more acts as the offset less ORBIT).
 - *Parity*: as above.
 
 Each error of an event crossing, and each overrun in a locked crossing, is counted per port (16-bit
@@ -274,14 +274,16 @@ register value.
   that event's TBP is applied.
 - Random mode: the TBP is accepted when r < C, where C = floor(2^32 / Q) (25 bits, 2^24 at Q = 256)
   and r is the item's 24-bit random number below. C is computed when ``ITEM_PRESCALE`` is written and
-  can be read back in ``ITEM_CUT``; the write is acknowledged after the computation.
+  can be read back in ``ITEM_CUT`` (0 for Q = 0, 2^24 for 0 < Q < 256, zero after reset); the write
+  is acknowledged after the computation.
 
 The random numbers come from L = ITEMS/8 xorshift lanes, one per item lane. Lane l keeps a 32-bit
 state x_l. For every event crossing, for slot s = 0 to 7 in order, the state is stepped once with the
 same xorshift step as the random generators, and item s·L + l uses r = bits 31 to 8 of the stepped
 state. The lane steps on every crossing from the phase lock, event or not, whether or not any item
 has a TBP. Only the state after a seed load is defined for a model. On the first event of
-a block where the PRESCALE group swaps, x_l is loaded with ``PS_SEED[l]`` before the slot-0 step. A
+a block where the PRESCALE group swaps, x_l is loaded with ``PS_SEED[l]`` before the slot-0 step.
+``PS_SEED`` resets to zero and reads back as written; a zero is replaced only when it is loaded. A
 seed of zero is replaced by 0x6B8B4567. The reset state of lane l is (0x9E3779B9 x (l + 1)) mod 2^32,
 which is never zero. The state of a lane is never zero.
 
@@ -412,7 +414,8 @@ every locked crossing; the data is held for the whole crossing.
      - request type granted to requester r for event n, else 0
 
 For crossings that are not events (before the crossing lock) the word is zero. A port assigned to a
-partition the build does not have sends zero fields. The word is the same
+partition the build does not have sends its partition number, BCR and calibration fields, and zero
+L1A, trigger type and ECR. The word is the same
 for every configuration: the latency from aligner output to timing word is exactly 8 crossings.
 
 Luminosity blocks
@@ -822,7 +825,7 @@ host phases, so a host access never disturbs a trigger read. Flop tables are wri
      - 0, 1
    * - bunch-group maps
      - 7,128 x 16 RAM
-     - phase 0
+     - phase 1
      - 5, 6
    * - term select, item tables, prescales
      - flop arrays of 16 entries

@@ -18,7 +18,7 @@ module gctp_bunch_group_chk #(
     input logic [ITEMS/8-1:0] tbp_bits,
     input logic tbp_blk_first,
     input logic [15:0] bg_bits_next,
-    input logic trig_read,
+    input logic trigger_read,
     input logic host_map_go
 );
 
@@ -57,16 +57,16 @@ module gctp_bunch_group_chk #(
   // MAP RAM PORT
   // A host access never meets a trigger read, and keeps to its host phase once the phase is locked.
   a_ram_one_user :
-  assert property (!(trig_read && host_map_go))
+  assert property (!(trigger_read && host_map_go))
   else $error("host access and trigger read in one cycle");
 
   a_ram_host_phase :
   assert property (host_map_go && phase_locked |-> phase == 4'd5)
   else $error("host map access outside its host phase");
 
-  a_trig_phase :
-  assert property (trig_read |-> phase_locked && phase == 4'd0)
-  else $error("trigger read outside phase 0");
+  a_trigger_phase :
+  assert property (trigger_read |-> phase_locked && phase == 4'd1)
+  else $error("trigger read outside phase 1");
 
   // TBP STREAM
   a_tbp_follows :
@@ -131,6 +131,6 @@ bind gctp_bunch_group gctp_bunch_group_chk #(
     .tbp_bits(tbp_bits),
     .tbp_blk_first(tbp_blk_first),
     .bg_bits_next(bg_bits_next),
-    .trig_read(trig_read),
+    .trigger_read(trigger_read),
     .host_map_go(host_map_go)
 );

@@ -22,8 +22,13 @@ module gctp_ram_sp_checker #(
   // ACCESSES
   // A read address may be unknown when it comes from a table software has not written yet. The
   // read data is then unknown, and the checkers downstream see it if it reaches a used output.
+  // The first edge samples the control flops before the synchronous reset has acted on them.
+  logic clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   a_control_known :
-  assert property (@(posedge clk) !$isunknown(en) && (en |-> !$isunknown(we)));
+  assert property (@(posedge clk) clocked |-> !$isunknown(en) && (!en || !$isunknown(we)));
 
   a_write_address_known :
   assert property (@(posedge clk) en && we |-> !$isunknown(addr));

@@ -146,17 +146,16 @@ module gctp_timing_chk #(
   a_xing_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(past && phase > 4'd1) || xing_bcid == xing_bcid_q);
+  // A lock or re-lock renumbers the predictions in phase 1 together with the crossing.
   a_prediction :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(crossing_start && xing_valid) ||
-      (xing_bcid_next == wrap_add(
+  assert property (@(posedge clk) disable iff (!rst_n) !xing_valid || (xing_bcid_next == wrap_add(
       xing_bcid, 1
   ) && xing_bcid_next2 == wrap_add(
       xing_bcid, 2
   )));
   a_prediction_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(past && phase != 4'd0) || (xing_bcid_next == xing_next_q && xing_bcid_next2 == xing_next2_q));
+      !(past && phase > 4'd1) || (xing_bcid_next == xing_next_q && xing_bcid_next2 == xing_next2_q));
 
   // BLOCK SEQUENCER
   a_first_at_zero :

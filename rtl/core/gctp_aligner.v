@@ -1,4 +1,4 @@
-// Input capture, per-port delay, tag and parity checks, and bit masks.
+// Input aligner with a delay buffer and checks per port.
 module gctp_aligner #(
     parameter integer IN_PORTS = 12,
     parameter integer ORBIT = 3564
@@ -49,12 +49,13 @@ module gctp_aligner #(
 
   // SCHEDULE STROBES
   // Crossing n - 1 prepares event n. Shadow copies load in phase 0 of the crossing before the first
-  // event of a block, the buffer is read in phase 1 and written and presented in phase 9.
+  // event of a block, the buffer is read in phase 1 and written and presented in phase 9. The errors
+  // of event n are counted in phase 1 of crossing n, when a lock in phase 0 has made it an event.
   wire step_load = phase_locked && (phase == PHASE_LOAD);
   wire step_read = phase_locked && (phase == PHASE_READ);
   wire step_last = phase_locked && (phase == PHASE_LAST);
   wire cfg_swap = blk_decided && (xing_bcid_next == 12'd0) && blk_swap[GCTP_GRP_REGS];
-  wire count_en = step_load && xing_valid;
+  wire count_en = step_read && xing_valid;
   wire overrun_en = phase_locked && xing_valid;
 
   // Before the crossing lock the next crossing can only be an event as the lock crossing, numbered 0.

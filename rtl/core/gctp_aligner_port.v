@@ -1,4 +1,4 @@
-// One aligner port: capture, 64-crossing delay buffer, checks, masks and error counters.
+// One aligner port with its delay buffer, checks and error counters.
 module gctp_aligner_port #(
     parameter integer ORBIT = 3564
 ) (
@@ -49,12 +49,16 @@ module gctp_aligner_port #(
   localparam integer ENTRY_W = 46;
   localparam integer DATA_LO = 0;
   localparam integer TAG_LO = 32;
-  localparam integer PERR_BIT = 44;
-  localparam integer CAPT_BIT = 45;
+  localparam integer PARITY_BIT = 44;
+  localparam integer CAPTURED_BIT = 45;
   localparam [12:0] ORBIT_LEN = ORBIT[12:0];
   localparam [15:0] COUNT_MAX = 16'hFFFF;
 
   // ACTIVE CONFIGURATION
+  // An offset of ORBIT or more has ORBIT subtracted once as it is loaded.
+  wire [12:0] offset_less = {1'b0, cfg_tag_offset} - ORBIT_LEN;
+  wire [11:0] offset_used = offset_less[12] ? cfg_tag_offset : offset_less[11:0];
+
   reg [5:0] delay_reg;
   reg [11:0] offset_reg;
   reg error_mask_reg;
@@ -68,52 +72,53 @@ module gctp_aligner_port #(
       bit_mask_reg <= 32'hFFFFFFFF;
     end else if (step_load && cfg_swap) begin
       delay_reg <= cfg_delay;
-      offset_reg <= cfg_tag_offset;
+      offset_reg <= offset_used;
       error_mask_reg <= cfg_error_mask;
       bit_mask_reg <= cfg_bit_mask;
     end
   end
 
   // CAPTURE
-  reg cap_valid_reg;
-  reg [31:0] cap_data_reg;
-  reg [11:0] cap_tag_reg;
-  reg cap_perr_reg;
+  reg capture_valid_reg;
+  reg [31:0] capture_data_reg;
+  reg [11:0] capture_tag_reg;
+  reg capture_parity_reg;
 
   wire in_word = capture_en && s_valid;
-  wire in_take = in_word && !cap_valid_reg;
-  wire in_overrun = in_word && cap_valid_reg;
-  wire in_perr = ^{s_data, s_tag, s_parity};
+  wire in_take = in_word && !capture_valid_reg;
+  wire in_overrun = in_word && capture_valid_reg;
+  wire in_parity_error = ^{s_data, s_tag, s_parity};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cap_valid_reg <= 1'b0;
+      capture_valid_reg <= 1'b0;
     end else if (step_last) begin
-      cap_valid_reg <= 1'b0;
+      capture_valid_reg <= 1'b0;
     end else if (in_take) begin
-      cap_valid_reg <= 1'b1;
+      capture_valid_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (in_take) begin
-      cap_data_reg <= s_data;
-      cap_tag_reg  <= s_tag;
-      cap_perr_reg <= in_perr;
+      capture_data_reg <= s_data;
+      capture_tag_reg <= s_tag;
+      capture_parity_reg <= in_parity_error;
     end
   end
 
   // Words of the closing crossing, including one arriving in its last phase.
-  wire cur_valid = cap_valid_reg || in_take;
-  wire [31:0] cur_data = cap_valid_reg ? cap_data_reg : s_data;
-  wire [11:0] cur_tag = cap_valid_reg ? cap_tag_reg : s_tag;
-  wire cur_perr = cap_valid_reg ? cap_perr_reg : in_perr;
-  wire [ENTRY_W-1:0] cur_entry = cur_valid ? {1'b1, cur_perr, cur_tag, cur_data} : {ENTRY_W{1'b0}};
+  wire closing_valid = capture_valid_reg || in_take;
+  wire [31:0] closing_data = capture_valid_reg ? capture_data_reg : s_data;
+  wire [11:0] closing_tag = capture_valid_reg ? capture_tag_reg : s_tag;
+  wire closing_parity_error = capture_valid_reg ? capture_parity_reg : in_parity_error;
+  wire [ENTRY_W-1:0] closing_fields = {1'b1, closing_parity_error, closing_tag, closing_data};
+  wire [ENTRY_W-1:0] closing_entry = closing_valid ? closing_fields : {ENTRY_W{1'b0}};
 
   // DELAY BUFFER
-  wire [5:0] rd_addr = wr_ptr - delay_reg;
-  wire rd_en = step_read && (delay_reg != 6'd0);
-  wire [ENTRY_W-1:0] rd_entry;
+  wire [5:0] read_addr = wr_ptr - delay_reg;
+  wire read_en = step_read && (delay_reg != 6'd0);
+  wire [ENTRY_W-1:0] read_entry;
 
   gctp_ram_sp #(
       .DEPTH (GCTP_DELAY_DEPTH),
@@ -121,21 +126,21 @@ module gctp_aligner_port #(
       .ADDR_W(GCTP_DELAY_W)
   ) u_buffer (
       .clk  (clk),
-      .en   (step_last || rd_en),
+      .en   (step_last || read_en),
       .we   (step_last),
-      .addr (step_last ? wr_ptr : rd_addr),
-      .wdata(cur_entry),
-      .rdata(rd_entry)
+      .addr (step_last ? wr_ptr : read_addr),
+      .wdata(closing_entry),
+      .rdata(read_entry)
   );
 
   // Entries older than the last reset or phase lock read as not captured.
-  reg rd_filled_reg;
+  reg read_filled_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_filled_reg <= 1'b0;
+      read_filled_reg <= 1'b0;
     end else if (step_read) begin
-      rd_filled_reg <= ({1'b0, delay_reg} <= fill);
+      read_filled_reg <= ({1'b0, delay_reg} <= fill);
     end
   end
 
@@ -143,28 +148,28 @@ module gctp_aligner_port #(
   wire [12:0] tag_sum = {1'b0, event_bcid} + {1'b0, offset_reg};
   wire tag_wrap = tag_sum >= ORBIT_LEN;
   wire [11:0] tag_wrapped = tag_sum[11:0] - ORBIT_LEN[11:0];
-  reg [11:0] exp_tag_reg;
+  reg [11:0] expected_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      exp_tag_reg <= 12'd0;
+      expected_tag_reg <= 12'd0;
     end else if (step_read) begin
-      exp_tag_reg <= tag_wrap ? tag_wrapped : tag_sum[11:0];
+      expected_tag_reg <= tag_wrap ? tag_wrapped : tag_sum[11:0];
     end
   end
 
   // CHECKS AND MASKS
-  wire sel_direct = (delay_reg == 6'd0);
-  wire sel_capt = sel_direct ? cur_valid : (rd_filled_reg && rd_entry[CAPT_BIT]);
-  wire sel_perr = sel_direct ? cur_perr : rd_entry[PERR_BIT];
-  wire [11:0] sel_tag = sel_direct ? cur_tag : rd_entry[TAG_LO+:GCTP_TAG_W];
-  wire [31:0] sel_data = sel_direct ? cur_data : rd_entry[DATA_LO+:GCTP_PORT_BITS];
+  wire direct = (delay_reg == 6'd0);
+  wire chosen_captured = direct ? closing_valid : (read_filled_reg && read_entry[CAPTURED_BIT]);
+  wire chosen_parity_error = direct ? closing_parity_error : read_entry[PARITY_BIT];
+  wire [11:0] chosen_tag = direct ? closing_tag : read_entry[TAG_LO+:GCTP_TAG_W];
+  wire [31:0] chosen_data = direct ? closing_data : read_entry[DATA_LO+:GCTP_PORT_BITS];
 
-  wire missing_next = !sel_capt;
-  wire tag_err_next = sel_capt && (sel_tag != exp_tag_reg);
-  wire parity_err_next = sel_capt && sel_perr;
+  wire missing_next = !chosen_captured;
+  wire tag_err_next = chosen_captured && (chosen_tag != expected_tag_reg);
+  wire parity_err_next = chosen_captured && chosen_parity_error;
   wire any_err_next = missing_next || tag_err_next || parity_err_next;
-  wire data_used = sel_capt && !(error_mask_reg && any_err_next);
+  wire data_used = chosen_captured && !(error_mask_reg && any_err_next);
 
   reg [31:0] bits_reg;
   reg missing_reg;
@@ -179,7 +184,7 @@ module gctp_aligner_port #(
       tag_err_reg <= 1'b0;
       parity_err_reg <= 1'b0;
     end else if (step_last) begin
-      bits_reg <= data_used ? (sel_data & bit_mask_reg) : 32'd0;
+      bits_reg <= data_used ? (chosen_data & bit_mask_reg) : 32'd0;
       missing_reg <= missing_next;
       tag_err_reg <= tag_err_next;
       parity_err_reg <= parity_err_next;

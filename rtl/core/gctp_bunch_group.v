@@ -55,7 +55,7 @@ module gctp_bunch_group #(
   localparam integer ROW_W = GROUP_W * LANES;
   localparam [13:0] ORBIT_LEN = ORBIT[13:0];
   localparam [10:0] ITEM_COUNT = ITEMS[10:0];
-  localparam [3:0] PHASE_READ = 4'd0;
+  localparam [3:0] PHASE_READ = 4'd1;
   localparam [3:0] PHASE_HOST = 4'd5;
   localparam [3:0] PHASE_LAST = GCTP_PHASES[3:0] - 4'd1;
   localparam [3:0] PHASE_ITEM_EARLY = 4'd6;
@@ -78,20 +78,21 @@ module gctp_bunch_group #(
   reg host_ack_reg;
   reg host_err_reg;
   reg [31:0] host_rdata_reg;
-  reg host_pend_reg;
+  reg host_pending_reg;
 
-  wire host_go = host_valid && !host_ack_reg && !host_pend_reg;
+  wire host_go = host_valid && !host_ack_reg && !host_pending_reg;
   wire host_map_go = host_go && map_hit && host_phase;
   wire host_now_go = host_go && !map_hit;
 
   // MAP BANKS
-  // The map word of event n is read in phase 0 of crossing n - 2. The read of the first event of a
-  // block that swaps the maps uses the new bank, and the bank bit flips with it.
+  // The map word of event n is read in phase 1 of crossing n - 2, once a lock or re-lock in phase 0
+  // has renumbered the prediction. The read of the first event of a block that swaps the maps
+  // uses the new bank, and the bank bit flips with it.
   reg map_bank_reg;
 
   wire map_flip = blk_decided && (xing_bcid_next2 == 12'd0) && blk_swap[GCTP_GRP_BUNCH_GROUP];
-  wire trig_bank = map_bank_reg ^ map_flip;
-  wire trig_read = step_read && xing_valid;
+  wire trigger_bank = map_bank_reg ^ map_flip;
+  wire trigger_read = step_read && xing_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -102,11 +103,11 @@ module gctp_bunch_group #(
   end
 
   // MAP RAM
-  wire [13:0] trig_addr = {2'd0, xing_bcid_next2} + (trig_bank ? ORBIT_LEN : 14'd0);
+  wire [13:0] trigger_addr = {2'd0, xing_bcid_next2} + (trigger_bank ? ORBIT_LEN : 14'd0);
   wire [13:0] host_map_addr = map_index + (map_bank_reg ? 14'd0 : ORBIT_LEN);
   /* verilator lint_off UNUSEDSIGNAL */
   // Upper address bits are zero for a short orbit.
-  wire [13:0] map_addr = host_map_go ? host_map_addr : trig_addr;
+  wire [13:0] map_addr = host_map_go ? host_map_addr : trigger_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GROUP_W-1:0] map_rdata;
 
@@ -116,7 +117,7 @@ module gctp_bunch_group #(
       .ADDR_W(MAP_ADDR_W)
   ) u_map (
       .clk  (clk),
-      .en   (trig_read || host_map_go),
+      .en   (trigger_read || host_map_go),
       .we   (host_map_go && host_write),
       .addr (map_addr[MAP_ADDR_W-1:0]),
       .wdata(host_wdata[GROUP_W-1:0]),
@@ -125,31 +126,31 @@ module gctp_bunch_group #(
 
   // GROUP WORD PIPELINE
   // A crossing read before the crossing lock gives no groups.
-  reg read_pend_reg;
+  reg read_pending_reg;
   reg read_locked_reg;
   reg [GROUP_W-1:0] bg_read_reg;
   reg [GROUP_W-1:0] bg_next_reg;
-  reg [GROUP_W-1:0] bg_cur_reg;
-  reg [GROUP_W-1:0] bg_prev_reg;
+  reg [GROUP_W-1:0] bg_current_reg;
+  reg [GROUP_W-1:0] bg_previous_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_pend_reg <= 1'b0;
+      read_pending_reg <= 1'b0;
       read_locked_reg <= 1'b0;
       bg_read_reg <= {GROUP_W{1'b0}};
       bg_next_reg <= {GROUP_W{1'b0}};
-      bg_cur_reg <= {GROUP_W{1'b0}};
-      bg_prev_reg <= {GROUP_W{1'b0}};
+      bg_current_reg <= {GROUP_W{1'b0}};
+      bg_previous_reg <= {GROUP_W{1'b0}};
     end else begin
-      read_pend_reg   <= step_read;
-      read_locked_reg <= trig_read;
-      if (read_pend_reg) begin
+      read_pending_reg <= step_read;
+      read_locked_reg  <= trigger_read;
+      if (read_pending_reg) begin
         bg_read_reg <= read_locked_reg ? map_rdata : {GROUP_W{1'b0}};
       end
       if (step_last) begin
         bg_next_reg <= bg_read_reg;
-        bg_cur_reg  <= bg_next_reg;
-        bg_prev_reg <= bg_cur_reg;
+        bg_current_reg <= bg_next_reg;
+        bg_previous_reg <= bg_current_reg;
       end
     end
   end
@@ -216,14 +217,14 @@ module gctp_bunch_group #(
   // HOST RESPONSE
   always @(posedge clk) begin
     if (!rst_n) begin
-      host_pend_reg  <= 1'b0;
-      host_ack_reg   <= 1'b0;
-      host_err_reg   <= 1'b0;
+      host_pending_reg <= 1'b0;
+      host_ack_reg <= 1'b0;
+      host_err_reg <= 1'b0;
       host_rdata_reg <= 32'd0;
     end else begin
-      host_pend_reg <= host_map_go;
-      host_ack_reg  <= host_pend_reg || host_now_go;
-      if (host_pend_reg) begin
+      host_pending_reg <= host_map_go;
+      host_ack_reg <= host_pending_reg || host_now_go;
+      if (host_pending_reg) begin
         host_err_reg   <= 1'b0;
         host_rdata_reg <= host_write ? 32'd0 : {{(32 - GROUP_W) {1'b0}}, map_rdata};
       end else if (host_now_go) begin
@@ -239,7 +240,7 @@ module gctp_bunch_group #(
   wire item_flip = item_valid && (item_slot == 3'd0) && item_blk_first && blk_swap[GCTP_GRP_ITEM];
   wire [3:0] item_entry = {item_bank_reg ^ item_flip, item_slot};
   wire [ROW_W-1:0] item_row = mask_rows[ROW_W*item_entry+:ROW_W];
-  wire [GROUP_W-1:0] bg_start = (phase >= PHASE_ITEM_EARLY) ? bg_cur_reg : bg_prev_reg;
+  wire [GROUP_W-1:0] bg_start = (phase >= PHASE_ITEM_EARLY) ? bg_current_reg : bg_previous_reg;
   reg [GROUP_W-1:0] bg_hold_reg;
   wire [GROUP_W-1:0] bg_event = (item_slot == 3'd0) ? bg_start : bg_hold_reg;
 

@@ -1,4 +1,4 @@
-// One item lane: the AND of the enabled terms among four term references.
+// One item lane, the AND of its enabled terms.
 module gctp_matrix_item_lane (
     input wire clk,
     input wire form,

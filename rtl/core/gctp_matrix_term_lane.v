@@ -1,4 +1,4 @@
-// One term lane: eight crossbar selections and the lane's lookup-table RAM.
+// One term lane with its eight crossbar selections and lookup-table RAM.
 module gctp_matrix_term_lane (
     input wire clk,
 

@@ -1,4 +1,4 @@
-// Phase and crossing counters, orbit checks, BCR and ECR, L1ID, block sequencer and timing words.
+// Timing generator with the crossing schedule, block sequencer and timing words.
 module gctp_timing #(
     parameter integer PARTS = 4,
     parameter integer TW_PORTS = 32,

@@ -1,4 +1,4 @@
-// Event counter reset of one partition: orbit decision, periodic count, request and guard window.
+// Event counter reset and guard window of one partition.
 module gctp_timing_ecr #(
     parameter integer ORBIT = 3564
 ) (

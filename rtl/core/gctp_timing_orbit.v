@@ -1,4 +1,4 @@
-// Phase counter, crossing counter with flywheel and re-lock, orbit errors and the host hold window.
+// Phase and crossing counters with the orbit checks and the host hold window.
 module gctp_timing_orbit #(
     parameter integer ORBIT = 3564
 ) (
@@ -177,15 +177,17 @@ module gctp_timing_orbit #(
       end
 
       // orbit pulse
-      // A lock or re-lock renumbers this crossing from phase 1 on, while the predictions keep the
-      // flywheel numbers until the next crossing starts.
+      // A lock or re-lock renumbers this crossing and its predictions from phase 1 on, so units
+      // that need the number of the next crossings read them from phase 1.
       if (tick) begin
         if (lock_now) begin
           xing_locked_reg <= 1'b1;
         end
         if (renumber_now) begin
-          xing_reg <= 12'd0;
-          hold_reg <= 1'b1;
+          xing_reg       <= 12'd0;
+          xing_next_reg  <= ahead(12'd0, 2'd1);
+          xing_next2_reg <= ahead(12'd0, 2'd2);
+          hold_reg       <= 1'b1;
         end
         if (relock_now) begin
           orbit_reg <= orbit_reg + 32'd1;

@@ -1,4 +1,4 @@
-// Luminosity block sequencer: boundary decision, release, armed groups and closed-block record.
+// Luminosity block sequencer with the release and the closed-block record.
 module gctp_timing_seq (
     input wire clk,
     input wire rst_n,

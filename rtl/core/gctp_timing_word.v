@@ -1,4 +1,4 @@
-// Bunch counter reset, event pipeline, decision-stage flags, L1ID counters and timing words.
+// Event pipeline of the timing generator, from the BCR to the timing words.
 module gctp_timing_word #(
     parameter integer PARTS = 4,
     parameter integer TW_PORTS = 32
@@ -53,7 +53,7 @@ module gctp_timing_word #(
   `include "gctp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer PART_SLOTS = 4;  // partition field values
+  localparam integer PART_SLOTS = 1 << GCTP_PART_W;  // partition field values
   localparam integer CAL_W = GCTP_CAL_TYPE_W * TW_PORTS;
   localparam integer MAP_W = GCTP_PART_W * TW_PORTS;
   localparam integer EARLY_STAGES = GCTP_DEC_XING;  // events c-0 to c-2
@@ -106,6 +106,7 @@ module gctp_timing_word #(
   wire [PARTS-1:0] oldest_l1a = res_l1a & {PARTS{oldest_valid}};
 
   integer stage;
+  integer partition;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -136,8 +137,8 @@ module gctp_timing_word #(
       late_ecr_reg[0] <= oldest_ecr;
       late_l1a_reg[0] <= oldest_l1a;
       late_cal_reg[0] <= early_cal_reg[EARLY_STAGES-1];
-      for (stage = 0; stage < PARTS; stage = stage + 1) begin
-        late_ttype_reg[0][8*stage+:8] <= res_ttype[8*stage+:8] & {8{oldest_l1a[stage]}};
+      for (partition = 0; partition < PARTS; partition = partition + 1) begin
+        late_ttype_reg[0][8*partition+:8] <= res_ttype[8*partition+:8] & {8{oldest_l1a[partition]}};
       end
       for (stage = 1; stage < LATE_STAGES; stage = stage + 1) begin
         late_ecr_reg[stage]   <= late_ecr_reg[stage-1];

@@ -18,6 +18,9 @@ module aln_env #(
   localparam int ROLE_FLOOD = 2;
   localparam int ROLE_BAD_PARITY = 3;
 
+  // Offsets up to 2 ORBIT - 1 are defined, which is every 12-bit value at the full orbit.
+  localparam int OFFSET_MAX = (2 * ORBIT - 1 < 4095) ? 2 * ORBIT - 1 : 4095;
+
   logic rst_n;
   logic [3:0] phase;
   logic phase_locked;
@@ -134,6 +137,7 @@ module aln_env #(
   int cov_lock_at_once = 0;
   int cov_bit_mask = 0;
   int cov_delay_change = 0;
+  int cov_large_offset = 0;
 
   function automatic int sat(int count);
     return (count < 65535) ? count + 1 : 65535;
@@ -154,7 +158,7 @@ module aln_env #(
     overrun_now = 0;
   endtask
 
-  // Event n, in the last cycle of its phase 0
+  // Event n, in the last cycle of its phase 1
   task automatic model_event(int n);
     int number;
     int src;
@@ -170,8 +174,10 @@ module aln_env #(
         if (m_delay[p] != cfg_delay[6*p+:6]) cov_delay_change++;
         m_delay[p]  = cfg_delay[6*p+:6];
         m_offset[p] = cfg_tag_offset[12*p+:12];
-        m_emask[p]  = cfg_error_mask[p];
-        m_bmask[p]  = cfg_bit_mask[32*p+:32];
+        // an offset of ORBIT or more has ORBIT subtracted once
+        if (m_offset[p] >= ORBIT) m_offset[p] -= ORBIT;
+        m_emask[p] = cfg_error_mask[p];
+        m_bmask[p] = cfg_bit_mask[32*p+:32];
       end
     end
     if (n > u_sched.lock_xc && u_sched.h_valid[n-1]) begin
@@ -179,7 +185,7 @@ module aln_env #(
     end else begin
       number = u_sched.h_bcid[n];
       cov_first_event++;
-      if (n == u_sched.lock_xc) cov_lock_at_once++;
+      if (n == u_sched.lock_xc + 1) cov_lock_at_once++;
     end
     events++;
     for (int p = 0; p < IN_PORTS; p++) begin
@@ -249,7 +255,7 @@ module aln_env #(
                ev_port_error, exp_ev);
       end
       exp_ev = 0;
-      if (phase_locked && phase == 4'd0 && u_sched.h_valid[u_sched.xc]) model_event(u_sched.xc);
+      if (phase_locked && phase == 4'd1 && u_sched.h_valid[u_sched.xc]) model_event(u_sched.xc);
       if (phase_locked && phase == 4'd5) check_counters();
       for (int p = 0; p < IN_PORTS; p++) begin
         if (overrun_now[p]) begin
@@ -338,7 +344,7 @@ module aln_env #(
   task automatic wait_number(int number);
     do
       @(negedge clk);
-    while (!(phase_locked && phase == 4'd0 && xing_valid && xing_bcid == number));
+    while (!(phase_locked && phase == 4'd1 && xing_valid && xing_bcid == number));
   endtask
 
   task automatic shadow_reset();
@@ -371,8 +377,14 @@ module aln_env #(
       endcase
       cfg_delay[6*p+:6] = 6'(d);
       r = $urandom_range(0, 9);
-      cfg_tag_offset[12*p+:12] = (r == 0) ?
-          12'd0 : (r == 1) ? 12'(ORBIT - 1) : 12'($urandom_range(0, ORBIT - 1));
+      case (r)
+        0: cfg_tag_offset[12*p+:12] = 12'd0;
+        1: cfg_tag_offset[12*p+:12] = 12'(ORBIT - 1);
+        2: cfg_tag_offset[12*p+:12] = 12'($urandom_range(ORBIT, OFFSET_MAX));
+        3: cfg_tag_offset[12*p+:12] = 12'(OFFSET_MAX);
+        default: cfg_tag_offset[12*p+:12] = 12'($urandom_range(0, ORBIT - 1));
+      endcase
+      if (cfg_tag_offset[12*p+:12] >= ORBIT) cov_large_offset++;
       cfg_error_mask[p] = $urandom_range(0, 1);
       cfg_bit_mask[32*p+:32] = ($urandom_range(0, 9) < 7) ? 32'hFFFFFFFF : $urandom();
     end
@@ -389,7 +401,7 @@ module aln_env #(
     rst_n = 1;
     lock_up(0);
     for (k = 0; k < ORBITS; k++) begin
-      wait_number(8);
+      wait_number(6);
       if ((k % 3 != 2 || k < 4) && k != RELOCK_ORBIT) begin
         choose_config(k);
         swap = 7'($urandom_range(0, 127));
@@ -422,9 +434,10 @@ module aln_env #(
              cov_delay0_phase9, cov_delay0_phase0, cov_delay1, cov_delay63);
     $display("%s: first events after a lock %0d (%0d with the phase lock), delay changes %0d",
              NAME, cov_first_event, cov_lock_at_once, cov_delay_change);
+    $display("%s: tag offsets of ORBIT or more %0d", NAME, cov_large_offset);
     if (cov_missing == 0 || cov_tag == 0 || cov_parity == 0 || cov_overrun == 0 || cov_masked == 0 ||
         cov_bit_mask == 0 || cov_delay0_phase9 == 0 || cov_delay0_phase0 == 0 || cov_delay1 == 0 ||
-        cov_delay63 == 0 || cov_first_event == 0 || cov_delay_change == 0 ||
+        cov_delay63 == 0 || cov_first_event == 0 || cov_delay_change == 0 || cov_large_offset == 0 ||
         (RESET_ORBIT >= 0 && cov_lock_at_once == 0)) begin
       errors++;
       $error("%s: a case was not exercised", NAME);
@@ -447,6 +460,7 @@ module tb;
   logic clk = 0;
   bit   done_short;
   bit   done_full;
+  bit   done_formal;
 
   always #5 clk = !clk;
 
@@ -476,16 +490,30 @@ module tb;
       .done(done_full)
   );
 
+  // formal build: one port, 12-crossing orbit
+  aln_env #(
+      .IN_PORTS(1),
+      .ORBIT(12),
+      .ORBITS(2000),
+      .RESET_ORBIT(50),
+      .RELOCK_ORBIT(700),
+      .STRESS(0),
+      .NAME("formal")
+  ) u_formal (
+      .clk (clk),
+      .done(done_formal)
+  );
+
   initial begin
     fork
-      wait (done_short && done_full);
+      wait (done_short && done_full && done_formal);
       begin
         repeat (1200000) @(posedge clk);
         $fatal(1, "watchdog: test did not finish");
       end
     join_any
-    if (u_short.errors == 0 && u_full.errors == 0) $display("TEST PASSED");
-    else $error("%0d mismatches", u_short.errors + u_full.errors);
+    if (u_short.errors == 0 && u_full.errors == 0 && u_formal.errors == 0) $display("TEST PASSED");
+    else $error("%0d mismatches", u_short.errors + u_full.errors + u_formal.errors);
     $finish;
   end
 

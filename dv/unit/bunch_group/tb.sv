@@ -111,6 +111,7 @@ module bg_env #(
   int lanes_set = 0;
   int lanes_unknown = 0;
   int words_checked = 0;
+  int renumbered_reads = 0;  // words read in a lock or re-lock crossing
   int host_writes = 0;
   int host_reads = 0;
   int reads_compared = 0;
@@ -156,6 +157,8 @@ module bg_env #(
       model_event(u_sched.xc);
       if (next_sample_xc == u_sched.xc - 1 && ev_known[u_sched.xc]) begin
         words_checked++;
+        if (u_sched.h_renumbered.exists(u_sched.xc - 2) && u_sched.h_renumbered[u_sched.xc-2])
+          renumbered_reads++;
         if (next_sample !== ev_word[u_sched.xc]) begin
           errors++;
           $error("%s: crossing %0d held group bits %h for the next event, expected %h", NAME,
@@ -434,7 +437,7 @@ module bg_env #(
   task automatic wait_number(int number);
     do
       @(negedge clk);
-    while (!(phase_locked && phase == 4'd0 && xing_valid && xing_bcid == number));
+    while (!(phase_locked && phase == 4'd1 && xing_valid && xing_bcid == number));
   endtask
 
   task automatic lock_up(bit at_once);
@@ -461,7 +464,7 @@ module bg_env #(
     lock_up(0);
     host_run = 1;
     for (k = 0; k < ORBITS; k++) begin
-      wait_number(8);
+      wait_number(6);
       stream_start = 6 + (k * 3) % 10;
       if (k != RELOCK_ORBIT && (k < 2 || k % 5 != 4)) begin
         swap = 7'($urandom_range(0, 127));
@@ -494,7 +497,9 @@ module bg_env #(
     $display("%s: host %0d writes, %0d reads (%0d compared), %0d errors", NAME, host_writes,
              host_reads, reads_compared, host_errors);
     $display("%s: streams %0d early, %0d late, %0d gaps", NAME, early_starts, late_starts, gaps);
-    if (lanes_set == 0 || words_checked == 0 || swaps_map == 0 || swaps_item == 0 ||
+    $display("%s: %0d group words read in a lock or re-lock crossing", NAME, renumbered_reads);
+    if (lanes_set == 0 || words_checked == 0 || renumbered_reads == 0 || swaps_map == 0 ||
+        swaps_item == 0 ||
         boundary_hits == 0 || host_writes == 0 || reads_compared == 0 || host_errors == 0 ||
         early_starts == 0 || late_starts == 0 || gaps == 0) begin
       errors++;
@@ -509,6 +514,7 @@ module tb;
   logic clk = 0;
   bit   done_short;
   bit   done_full;
+  bit   done_formal;
 
   always #5 clk = !clk;
 
@@ -537,16 +543,29 @@ module tb;
       .done(done_full)
   );
 
+  // formal build: 16 items, 12-crossing orbit
+  bg_env #(
+      .ITEMS(16),
+      .ORBIT(12),
+      .ORBITS(300),
+      .RESET_ORBIT(100),
+      .RELOCK_ORBIT(200),
+      .NAME("formal")
+  ) u_formal (
+      .clk (clk),
+      .done(done_formal)
+  );
+
   initial begin
     fork
-      wait (done_short && done_full);
+      wait (done_short && done_full && done_formal);
       begin
         repeat (600000) @(posedge clk);
         $fatal(1, "watchdog: test did not finish");
       end
     join_any
-    if (u_short.errors == 0 && u_full.errors == 0) $display("TEST PASSED");
-    else $error("%0d mismatches", u_short.errors + u_full.errors);
+    if (u_short.errors == 0 && u_full.errors == 0 && u_formal.errors == 0) $display("TEST PASSED");
+    else $error("%0d mismatches", u_short.errors + u_full.errors + u_formal.errors);
     $finish;
   end
 

@@ -24,6 +24,7 @@ module sched_driver #(
 
   // HISTORY BY LOCAL CROSSING INDEX
   // xc counts phase-locked crossings and is never reset, so the index stays unique across resets.
+  // The history keeps the values a crossing holds from phase 1 on.
   int xc = 0;
   int lock_xc = -1;
   bit h_valid[int];
@@ -31,6 +32,7 @@ module sched_driver #(
   int h_next[int];
   int h_next2[int];
   bit h_first[int];
+  bit h_renumbered[int];  // a lock or re-lock crossing
   bit [6:0] h_swap[int];
   int swap_hold;
   int relock_count = 0;
@@ -38,41 +40,47 @@ module sched_driver #(
   bit verbose = 0;
   bit unlocked_phase_stuck = 0;  // phase reads 0 before the lock instead of random values
 
-  // Host hold window: no shadow or table change from crossing ORBIT-4 to crossing 7
+  // The orbit pulse is read in phase 0, so a lock or re-lock shows from phase 1 of its crossing.
+  bit renumber_pending = 0;
+
+  // Host hold window: no shadow or table change from crossing ORBIT-4 to crossing 5
   function automatic bit host_hold();
     if (!xing_valid) return 0;
-    return (xing_bcid >= ORBIT - 4) || (xing_bcid < 8);
+    return (xing_bcid >= ORBIT - 4) || (xing_bcid < 6);
   endfunction
 
-  task automatic new_crossing();
+  // Start of a crossing. The lock cycle itself is not a locked crossing, so its crossing cannot
+  // lock the crossing counter.
+  task automatic new_crossing(bit may_lock);
     int nb;
     int nn;
     int nn2;
     bit nv;
     bit nf;
-    bit relocked;
+    bit locking;
+    bit relocking;
     nf = 0;
-    relocked = 0;
+    locking = 0;
+    relocking = 0;
     xc++;
     if (xing_valid) begin
       nv = 1;
       nb = (xing_bcid + 1) % ORBIT;
       if (want_relock && !blk_decided && nb != 0) begin
         want_relock = 0;
-        relocked = 1;
+        relocking   = 1;
         relock_count++;
         if (verbose) $display("%m: re-lock at crossing index %0d", xc);
       end
-    end else if (want_xing_lock) begin
+    end else if (want_xing_lock && may_lock) begin
       want_xing_lock = 0;
-      nv = 1;
-      nb = 0;
-      nf = 1;
+      nv = 0;
+      nb = $urandom_range(0, 4095);
+      locking = 1;
     end else begin
       nv = 0;
       nb = $urandom_range(0, 4095);
     end
-    // Predictions come from the flywheel, so a re-lock crossing still carries the old ones.
     if (!nv) begin
       nn  = $urandom_range(0, 4095);
       nn2 = $urandom_range(0, 4095);
@@ -80,14 +88,14 @@ module sched_driver #(
       nn  = (nb + 1) % ORBIT;
       nn2 = (nb + 2) % ORBIT;
     end
-    if (relocked) nb = 0;
+    renumber_pending = locking || relocking;
     h_swap[xc] = 0;
     if (nv && nb == 0 && blk_decided) begin
       nf = 1;
       h_swap[xc] = blk_swap;
       boundary_count++;
       if (verbose) $display("%m: boundary at crossing index %0d, groups %b", xc, blk_swap);
-      swap_hold = 10;
+      swap_hold = 6;
     end
     if (swap_hold > 0) swap_hold--;
     else if (!blk_decided) blk_swap <= 0;
@@ -97,11 +105,21 @@ module sched_driver #(
     xing_bcid_next <= nn;
     xing_bcid_next2 <= nn2;
     blk_first <= nf;
-    h_valid[xc] = nv;
-    h_bcid[xc]  = nb;
-    h_next[xc]  = nn;
-    h_next2[xc] = nn2;
+    h_valid[xc] = nv || renumber_pending;
+    h_bcid[xc] = renumber_pending ? 0 : nb;
+    h_next[xc] = renumber_pending ? 1 % ORBIT : nn;
+    h_next2[xc] = renumber_pending ? 2 % ORBIT : nn2;
     h_first[xc] = nf;
+    h_renumbered[xc] = renumber_pending;
+  endtask
+
+  // Phase 1 of a lock or re-lock crossing
+  task automatic renumber();
+    renumber_pending = 0;
+    xing_valid <= 1;
+    xing_bcid <= 0;
+    xing_bcid_next <= 1 % ORBIT;
+    xing_bcid_next2 <= 2 % ORBIT;
   endtask
 
   always @(posedge clk) begin
@@ -117,16 +135,18 @@ module sched_driver #(
       blk_swap <= 0;
       swap_hold = 0;
       lock_xc = -1;
+      renumber_pending = 0;
       want_phase_lock = 0;
       want_xing_lock = 0;
       want_relock = 0;
       want_boundary = 0;
     end else if (!phase_locked) begin
+      // the first strobe is phase 0 of a crossing that shows as locked from phase 1
       if (want_phase_lock) begin
         want_phase_lock = 0;
         phase_locked <= 1;
-        phase <= 0;
-        new_crossing();
+        phase <= 1;
+        new_crossing(0);
         lock_xc = xc;
       end else begin
         phase <= unlocked_phase_stuck ? 4'd0 : 4'($urandom_range(0, 15));
@@ -135,10 +155,12 @@ module sched_driver #(
       end
     end else if (phase == 9) begin
       phase <= 0;
-      new_crossing();
+      new_crossing(1);
     end else begin
       phase <= phase + 1;
-      if (phase == 0 && xing_valid && xing_bcid == ORBIT - 3 && want_boundary) begin
+      if (phase == 0 && renumber_pending) begin
+        renumber();
+      end else if (phase == 0 && xing_valid && xing_bcid == ORBIT - 3 && want_boundary) begin
         want_boundary = 0;
         blk_decided <= 1;
         blk_swap <= want_swap;

@@ -127,8 +127,8 @@ module gen_env #(
         m_y_known[g] = 1;
         m_thresh[g] = cfg_rgen_thresh[24*g+:24];
       end
-      // nothing is prepared for the first phase-locked crossing
-      if (c > u_sched.lock_xc) m_y[g] = xorshift(m_y[g]);
+      // nothing is prepared in the crossing of the phase lock, whose phase 0 precedes the lock
+      if (c > u_sched.lock_xc + 1) m_y[g] = xorshift(m_y[g]);
       if (event_now && (m_y_known[g] || m_thresh[g] == 0)) begin
         rng_checks++;
         expect_bit(g, m_y_known[g] && (m_y[g][31:8] < m_thresh[g]), c, "random");
@@ -173,7 +173,7 @@ module gen_env #(
   task automatic wait_number(int number);
     do
       @(posedge clk);
-    while (!(phase_locked && phase == 4'd0 && xing_valid && xing_bcid == number));
+    while (!(phase_locked && phase == 4'd1 && xing_valid && xing_bcid == number));
   endtask
 
   task automatic shadow_reset();
@@ -255,7 +255,7 @@ module gen_env #(
     rst_n = 1;
     lock_up(0);
     for (k = 0; k < ORBITS; k++) begin
-      wait_number(8);
+      wait_number(6);
       // every fourth orbit has no boundary, every fifth swaps other groups only
       if (k % 4 != 3 && k != RELOCK_ORBIT) begin
         choose_config(k);
@@ -309,6 +309,7 @@ module tb;
   logic clk = 0;
   bit   done_short;
   bit   done_full;
+  bit   done_formal;
 
   always #5 clk = !clk;
 
@@ -334,16 +335,28 @@ module tb;
       .done(done_full)
   );
 
+  // formal build: 12-crossing orbit
+  gen_env #(
+      .ORBIT(12),
+      .ORBITS(300),
+      .RESET_ORBIT(100),
+      .RELOCK_ORBIT(200),
+      .NAME("formal")
+  ) u_formal (
+      .clk (clk),
+      .done(done_formal)
+  );
+
   initial begin
     fork
-      wait (done_short && done_full);
+      wait (done_short && done_full && done_formal);
       begin
         repeat (400000) @(posedge clk);
         $fatal(1, "watchdog: test did not finish");
       end
     join_any
-    if (u_short.errors == 0 && u_full.errors == 0) $display("TEST PASSED");
-    else $error("%0d mismatches", u_short.errors + u_full.errors);
+    if (u_short.errors == 0 && u_full.errors == 0 && u_formal.errors == 0) $display("TEST PASSED");
+    else $error("%0d mismatches", u_short.errors + u_full.errors + u_formal.errors);
     $finish;
   end
 

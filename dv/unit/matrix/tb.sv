@@ -387,13 +387,13 @@ module tb;
   endtask
 
   function automatic bit in_hold(int x);
-    return boundary >= 0 && x >= boundary - 4 && x <= boundary + 7;
+    return boundary >= 0 && x >= boundary - 4 && x <= boundary + 5;
   endfunction
 
   function automatic bit in_swap_window(int x, int ph);
     if (boundary < 0) return 0;
     if (x == boundary - 3) return ph >= 1;
-    return x > boundary - 3 && x <= boundary + 9;
+    return x > boundary - 3 && x <= boundary + 5;
   endfunction
 
   task automatic schedule_boundary(int at, bit [6:0] swap);

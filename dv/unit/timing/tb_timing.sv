@@ -441,10 +441,12 @@ module tb;
   task automatic model_phase0(bit pulse);
     bit early;
     bit missing;
+    bit renumbered;
     event_t rec;
     longint n;
-    early   = 0;
+    early = 0;
     missing = 0;
+    renumbered = 0;
 
     // the decision goes first: a re-lock is not taken while a boundary is decided
     if (m_xlock && m_fly == DECIDE) begin
@@ -473,7 +475,8 @@ module tb;
     if (!m_xlock) begin
       if (pulse) begin
         m_xlock = 1;
-        m_num   = 0;
+        m_num = 0;
+        renumbered = 1;
         c_locks++;
       end
     end else if (m_fly == 0) begin
@@ -494,6 +497,7 @@ module tb;
       count  = joined ? ((m_cand_count == 15) ? 15 : m_cand_count + 1) : 1;
       if (cfg_relock_count != 0 && count >= cfg_relock_count && !m_decided) begin
         m_num = 0;
+        renumbered = 1;
         m_orbit++;
         m_block_orbits++;
         m_relocks++;
@@ -517,6 +521,13 @@ module tb;
     e_bcid = m_num;
     e_hold = m_xlock && in_window(m_num);
     e_busy = m_busy;
+
+    // A lock or re-lock renumbers the predictions with the crossing: the aligner checks the tag of
+    // event c+1 and the bunch-group unit reads the map of event c+2 with them from phase 1.
+    if (renumbered) begin
+      e_next  = 1 % ORBIT;
+      e_next2 = 2 % ORBIT;
+    end
 
     // ECR decision of the orbit
     if (m_xlock && m_num == 0) begin
