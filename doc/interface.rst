@@ -297,7 +297,9 @@ partition q and event n:
 
 - tap_q(n) is the OR of the TAP of the enabled items of partition q.
 - veto_q(n) is the OR of the veto sources below.
-- L1A_q(n) = tap_q(n) AND NOT veto_q(n), and only for events after the crossing lock.
+- L1A_q(n) = tap_q(n) AND NOT veto_q(n), and only for events after the crossing lock. For crossings
+  that are not events, tap_q, veto_q and every veto source read zero.
+- Items assigned to a partition the build does not have never contribute.
 - TAV_i(n) = TAP_i(n) AND item enabled for partition q AND NOT veto_q(n).
 - The trigger type of partition q is the OR of ``ITEM_OUTPUT.trigger_type`` over the TAV items of
   partition q, and zero without an L1A.
@@ -315,7 +317,8 @@ Veto sources of partition q, each exported per crossing for counting:
      - OR of (busy sample of local crossing n+2) AND ``PART_BUSY_MASK``
    * - 1
      - readout busy
-     - readout busy of the readout builder at the decision, when ``PART_CTRL.readout_busy_en``
+     - readout busy of the readout builder in phase 9 of local crossing n+2, when
+       ``PART_CTRL.readout_busy_en``
    * - 2
      - simple dead-time
      - an L1A of q at event m with n - D ≤ m < n, D = ``PART_DEADTIME`` (0 to 65,535)
@@ -336,10 +339,12 @@ Veto sources of partition q, each exported per crossing for counting:
 the synchronized value is sampled at phase 0 of every locked crossing. The sample taken in local
 crossing c vetoes the decision of event c - 2, which is made in crossing c. The input level that the
 sample sees is the level two core cycles before that phase 0 (phase 8 of crossing c - 1). So a busy
-that rises during the decision crossing of event n does not veto event n and does veto event n + 1.
+that rises in phases 0 to 7 of the decision crossing of event n does not veto event n and does veto
+event n + 1, and one that rises in phase 8 or 9 of that crossing first vetoes event n + 2.
 
 *Leaky buckets.* Partition q has four buckets with a limit N (1 to 32) and a window W (1 to 65,535
-crossings) in ``PART_BUCKET``. A limit or window of 0 disables the bucket (never full). Each L1A of q
+crossings) in ``PART_BUCKET``. A limit or window of 0 disables the bucket (never full), and a limit of
+33 to 63 acts as 32. Each L1A of q
 at event m adds a token to every bucket of q, enabled or masked or not. A token of event m has leaked
 for event n when n - m ≥ W, counted in event crossings since the lock (the count ignores orbit wrap
 and re-lock). Bucket b is full for event n when it holds N or more tokens that have not leaked. So any
