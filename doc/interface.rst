@@ -186,7 +186,9 @@ first word is kept.
 Presenting a word for event crossing n, the aligner checks:
 
 - *Missing*: no word was captured in crossing n - 1 - d, or that crossing was before the last reset
-  or before the phase lock. Words that arrive before the phase lock are ignored.
+  or before the phase lock. Words that arrive before the phase lock are ignored. A missing word
+  presents zero bits whatever the error mask.
+- The event of the crossing lock is checked against crossing number 0.
 - *Tag*: the tag must equal (n + ``ALIGN_CFG.tag_offset``) mod ORBIT, where n is the event crossing
   number. The offset is 0 to 2·ORBIT-1 (an offset of ORBIT or more acts as the offset less ORBIT).
 - *Parity*: as above.
@@ -283,7 +285,8 @@ same xorshift step as the random generators, and item s·L + l uses r = bits 31 
 state. The lane steps on every crossing from the phase lock, event or not, whether or not any item
 has a TBP. Only the state after a seed load is defined for a model. On the first event of
 a block where the PRESCALE group swaps, x_l is loaded with ``PS_SEED[l]`` before the slot-0 step.
-``PS_SEED`` resets to zero and reads back as written; a zero is replaced only when it is loaded. A
+``PS_SEED`` is a shadow copy only, with no second bank: it resets to zero, reads back as written,
+also after a swap, and a zero is replaced only when it is loaded. A
 seed of zero is replaced by 0x6B8B4567. The reset state of lane l is (0x9E3779B9 x (l + 1)) mod 2^32,
 which is never zero. The state of a lane is never zero.
 
@@ -450,19 +453,23 @@ is cleared. At the boundary:
 
 ``LB_CMD.release`` clears ``LB_STATUS.unreleased``; it is ignored when nothing is unreleased.
 
-*Host hold window.* From phase 0 of local crossing ORBIT - 4 until the end of local crossing 5 of the
-next orbit, in every orbit once the crossing counter is locked, writes to shadowed registers (also
-``HIST_SEL``), to tables, to ``LB_ARM`` and to ``LB_CMD`` are held, and so are table reads. The control
-port looks at the window one cycle late: such an access can still take effect or start in phase 0 of
-crossing ORBIT - 4, and one can still be held in phase 0 of crossing 6. A held access completes after the window. Other accesses are served
-normally. Because of the window, a host access never meets a swap: an access completing before the
-window lands in the bank that is shadow before the boundary, an access completing after it in the
-bank that is shadow after it.
+*Host hold window.* Once the crossing counter is locked, the hold window covers the local crossings
+numbered ORBIT - 4 to ORBIT - 1 and 0 to 5 of every orbit, the first six crossings after the lock
+included. Writes to shadowed registers (also ``HIST_SEL``), to tables, to ``LB_ARM`` and to ``LB_CMD``
+are held in the window, and so are table reads. An access is held when it would start inside the
+window; it is then carried out after the window. The control port looks at the window one cycle late,
+so an access can still start in phase 0 of crossing ORBIT - 4 and can still be held in phase 0 of
+crossing 6. An access that started before the window is completed normally, within two crossings, and
+always before the first bank change or shadow copy of a boundary. Other accesses are served
+normally. Because of the window, a host access never meets a swap: an access started before the
+window lands in the bank that is shadow before the boundary, an access started after it in the bank
+that is shadow after it.
 
 *Requests near the decision.* A request, arm or release takes effect in the cycle its write response
 is given (``BVALID`` first high). The decision at phase 0 of crossing ORBIT - 3 sees every write that
-took effect before that cycle. Such writes cannot take effect inside the hold window, so a write
-that completes after phase 0 of crossing ORBIT - 4 waits for the next orbit's decision.
+took effect before that cycle. A register write takes effect three cycles after it starts, so one that
+started before the window takes effect before the decision, and one held by the window waits for the
+next orbit's decision.
 
 Configuration banks
 -------------------
@@ -471,9 +478,9 @@ Tables are held twice, an active and a shadow bank. Software writes and reads th
 swap the shadow bank holds the previous active set, so software writes whole sets. After reset bank 0
 is active for every table.
 
-Shadowed registers are held twice, a shadow copy that software reads and writes and an active copy
-that the trigger path uses. At a swap of their group the shadow is copied to the active copy, and
-both then hold the same value. After reset both hold the reset value.
+Shadowed registers (the S registers and ``HIST_SEL``) are held twice, a shadow copy that software
+reads and writes and an active copy that the trigger path uses. At a swap of their group the shadow is
+copied to the active copy, and both then hold the same value. After reset both hold the reset value.
 
 .. list-table::
    :header-rows: 1
@@ -904,12 +911,21 @@ Counters are 48 bits, one set per block parity, read through the monitoring port
    * - 3,072 to 3,471
      - crossings with input i set (0 to 399)
    * - 3,472 to 3,503
-     - crossings with busy input r set (synchronized sample)
+     - events whose decision busy sample (taken in local crossing n+2) has busy input r set
    * - 3,504 + 16q + k
-     - partition q: k = 0 L1As, 1 crossings with tap_q, 2 crossings vetoed, 3 to 9 crossings with veto
-       source k - 3 (table above)
+     - partition q: k = 0 L1As, 1 events with tap_q, 2 events with veto_q (any source), 3 to 9 events
+       with veto source k - 3 (table above); k = 10 to 15 read zero
 
-Every event of a block is counted in that block's set exactly once, whatever the flush schedule. A
+Every event of a block is counted in that block's set exactly once, whatever the flush schedule.
+
+The dead-time correction factor of a block is the live fraction that normalizes cross sections.
+Software computes it in two ways, which must agree within statistics:
+
+- From item counts: for a luminosity item i of partition q, f = TAV_i / TAP_i.
+- From per-bunch dead-time: with histogram channels holding, per crossing number b, the TAP of item
+  i (a_b) and the veto of partition q (v_b), and N the orbits of the block, f = sum over b of
+  a_b (1 - v_b / N) / sum over b of a_b. This weights the live fraction of each bunch by its
+  luminosity. A
 read of the open set returns the value flushed so far in this block, and zero for a counter the first
 flush pass of the block has not reached. A software read waits at most one crossing.
 

@@ -1,0 +1,1518 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import sys
+from collections import deque
+
+import numpy as np
+
+import regmap as rm
+from regmap import ORBIT, ITEMS, TERMS, PARTS, IN_PORTS, TW_PORTS, LANES
+
+PHASES = 10
+LATENCY = 8
+HOLD_BEFORE = 4
+HOLD_LAST = 5
+DECIDE_BEFORE = 3
+SEED_ZERO_FIX = 0x6B8B4567
+M32 = 0xFFFFFFFF
+TABLE_SLACK = 6  # cycles allowed on top of two crossings for a table access
+CHUNK = 2048
+
+
+class ModelError(Exception):
+    pass
+
+
+def xorshift(y):
+    y ^= (y << 13) & M32
+    y ^= y >> 17
+    y ^= (y << 5) & M32
+    return y
+
+
+def xorshift_np(y):
+    y ^= y << np.uint32(13)
+    y ^= y >> np.uint32(17)
+    y ^= y << np.uint32(5)
+    return y
+
+
+def xorshift_jump(steps):
+    """Columns of the xorshift map applied `steps` times, one per state bit."""
+    cols = (np.uint32(1) << np.arange(32, dtype=np.uint32)).astype(np.uint32)
+    for _ in range(steps):
+        cols = xorshift_np(cols.copy())
+    return cols
+
+
+def apply_columns(cols, states):
+    out = np.zeros_like(states)
+    for bit in range(32):
+        out ^= np.where((states >> np.uint32(bit)) & np.uint32(1), cols[bit], np.uint32(0))
+    return out
+
+
+def xorshift_sequence(seeds, count, stride=128):
+    """States after steps 1 to count from each seed: array [count, len(seeds)]."""
+    streams = (count + stride - 1) // stride
+    jump = xorshift_jump(stride)
+    starts = np.zeros((streams, len(seeds)), dtype=np.uint32)
+    state = seeds.astype(np.uint32).copy()
+    for n in range(streams):
+        starts[n] = state
+        state = apply_columns(jump, state)
+    out = np.zeros((stride, streams, len(seeds)), dtype=np.uint32)
+    state = starts
+    for step in range(stride):
+        state = xorshift_np(state.copy())
+        out[step] = state
+    return out.transpose(1, 0, 2).reshape(streams * stride, len(seeds))[:count]
+
+
+def parity64(v):
+    if hasattr(np, "bitwise_count"):
+        return np.bitwise_count(v) & 1
+    v = v ^ (v >> np.uint64(32))
+    v = v ^ (v >> np.uint64(16))
+    v = v ^ (v >> np.uint64(8))
+    v = v ^ (v >> np.uint64(4))
+    v = v ^ (v >> np.uint64(2))
+    v = v ^ (v >> np.uint64(1))
+    return v & np.uint64(1)
+
+
+# LOG PARSING
+class Stimulus:
+    def __init__(self):
+        self.resets = []
+        self.ref_resets = []
+        self.strobes = []
+        self.orbits = []
+        self.words = []
+        self.busy = []
+        self.cal = []
+        self.writes = []
+        self.reads = []
+        self.aborts = []
+        self.marks = []
+        self.end = None
+        self.tw = []
+        self.twx = []
+        self.bad_lines = []
+
+
+def parse_logs(stim_path, out_path):
+    st = Stimulus()
+    with open(stim_path) as f:
+        for number, line in enumerate(f, 1):
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            tag = fields[0]
+            try:
+                if tag == "I":
+                    st.words.append((int(fields[1]), int(fields[2]), int(fields[3], 16),
+                                     int(fields[4], 16), int(fields[5])))
+                elif tag == "S":
+                    st.strobes.append(int(fields[1]))
+                elif tag == "O":
+                    st.orbits.append(int(fields[1]))
+                elif tag == "B":
+                    st.busy.append((int(fields[1]), int(fields[2], 16)))
+                elif tag == "C":
+                    st.cal.append((int(fields[1]), int(fields[2], 16)))
+                elif tag == "WR":
+                    st.writes.append(dict(issue=int(fields[1]), time=int(fields[2]),
+                                          addr=int(fields[3], 16), data=int(fields[4], 16),
+                                          strb=int(fields[5], 16), resp=int(fields[6])))
+                elif tag == "RD":
+                    unknown = fields[4].lower() == "x"
+                    st.reads.append(dict(issue=int(fields[1]), time=int(fields[2]),
+                                         addr=int(fields[3], 16),
+                                         data=None if unknown else int(fields[4], 16),
+                                         resp=int(fields[5])))
+                elif tag == "RST":
+                    st.resets.append((int(fields[1]), int(fields[2])))
+                elif tag == "REFRST":
+                    st.ref_resets.append((int(fields[1]), int(fields[2])))
+                elif tag == "ABORT":
+                    st.aborts.append((int(fields[1]), fields[2], int(fields[3], 16)))
+                elif tag == "MARK":
+                    st.marks.append((int(fields[1]), " ".join(fields[2:])))
+                elif tag == "END":
+                    st.end = int(fields[1])
+                else:
+                    raise ValueError(tag)
+                if tag not in ("MARK",) and len(fields) > {"I": 6, "S": 2, "O": 2, "B": 3, "C": 3,
+                                                           "WR": 7, "RD": 6, "RST": 3, "REFRST": 3,
+                                                           "ABORT": 4, "END": 2}[tag]:
+                    raise ValueError("extra fields")
+            except (ValueError, IndexError):
+                st.bad_lines.append("%s:%d: %s" % (stim_path, number, line.rstrip()))
+    with open(out_path) as f:
+        for number, line in enumerate(f, 1):
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            try:
+                if fields[0] == "TW" and len(fields) == 3:
+                    st.tw.append((int(fields[1]), int(fields[2], 16)))
+                elif fields[0] == "TWX" and len(fields) == 2:
+                    st.twx.append(int(fields[1]))
+                else:
+                    raise ValueError(fields[0])
+            except (ValueError, IndexError):
+                st.bad_lines.append("%s:%d: %s" % (out_path, number, line.rstrip()))
+    return st
+
+
+# SEGMENTS
+class Segment:
+    """One stretch of core reset released, from the first strobe on."""
+
+    def __init__(self, start, end):
+        self.start = start
+        self.end = end
+        self.t0 = None
+        self.K = 0
+
+
+def split_segments(st):
+    level = 0
+    since = 0
+    segments = []
+    for cycle, value in sorted(st.resets):
+        if value == level:
+            continue
+        if value == 1:
+            since = cycle
+        else:
+            segments.append(Segment(since, cycle))
+        level = value
+    if level == 1:
+        segments.append(Segment(since, st.end))
+    return segments
+
+
+def level_at(changes_cycles, changes_values, edges):
+    idx = np.searchsorted(changes_cycles, edges, side="right") - 1
+    out = [0] * len(edges)
+    for n, i in enumerate(idx):
+        out[n] = changes_values[i] if i >= 0 else 0
+    return out
+
+
+# CONFIGURATION OF ONE BLOCK
+class BlockConfig:
+    def __init__(self, number, start, first_orbit, regs_active, tables, swapped):
+        self.number = number
+        self.start = start
+        self.first_orbit = first_orbit
+        self.regs = regs_active
+        self.tables = tables
+        self.swapped = swapped
+
+    def reg(self, name, index=None):
+        return self.regs[rm.reg_addr(name, index)]
+
+
+TRIGGER_TABLES = ("TERM_SELECT", "TERM_TABLE", "ITEM_TERMS", "ITEM_ENABLE", "ITEM_BGMASK",
+                  "ITEM_OUTPUT", "ITEM_PRESCALE", "ITEM_PSMODE", "PS_SEED", "BUNCH_GROUP")
+
+
+class Model:
+    def __init__(self, st, verbose=False):
+        self.st = st
+        self.verbose = verbose
+        self.errors = []
+        self.notes = []
+        self.banks = rm.Banks()
+        self.cover = {}
+        self.counters = []
+        self.tw_offset = None
+        self.compared_words = 0
+        self.mismatches = []
+        self.t0 = None
+        self.held_accesses = []
+        self.table_accesses = []
+        self.status_reads = []
+        self.scenario = None
+        for _, text in st.marks:
+            if text.startswith("scenario "):
+                self.scenario = text.split()[1]
+
+    def error(self, text):
+        self.errors.append(text)
+
+    def note(self, text):
+        self.notes.append(text)
+
+    def bump(self, name, amount=1):
+        self.cover[name] = self.cover.get(name, 0) + int(amount)
+
+    # TOP LEVEL
+    def run(self):
+        st = self.st
+        if st.bad_lines:
+            for line in st.bad_lines:
+                self.error("unparsed line " + line)
+        if st.end is None:
+            self.error("stimulus log has no END line (simulation did not finish)")
+            return
+        self.strobes = np.array(sorted(st.strobes), dtype=np.int64)
+        self.orbit_set = set(st.orbits)
+        busy = sorted(st.busy)
+        self.busy_cycles = np.array([c for c, _ in busy], dtype=np.int64)
+        self.busy_values = [v for _, v in busy]
+        cal = sorted(st.cal)
+        self.cal_cycles = np.array([c for c, _ in cal], dtype=np.int64)
+        self.cal_values = [v for _, v in cal]
+        self.tw = sorted(st.tw)
+        self.tw_cycles = np.array([c for c, _ in self.tw], dtype=np.int64)
+        self.host_ops = sorted([("W", w["time"], n, w) for n, w in enumerate(st.writes)]
+                               + [("R", r["time"], n, r) for n, r in enumerate(st.reads)],
+                               key=lambda op: (op[1], 0 if op[0] == "W" else 1, op[2]))
+        self.host_pos = 0
+        self.aborts = sorted(st.aborts)
+        self.abort_pos = 0
+        self.regs = rm.RegFile()
+        segments = split_segments(st)
+        self.words_by_port = self._index_words()
+        tw_used = np.zeros(len(self.tw), dtype=bool)
+        for seg in segments:
+            self._outside_until(seg.start - 1)
+            self._apply_aborts(seg.start)
+            self.banks.core_reset()
+            self.regs.reset()
+            self.t0 = None
+            self.run_segment(seg, tw_used)
+        self._outside_until(st.end + 1)
+        for n in np.nonzero(~tw_used)[0]:
+            self.error("timing word at cycle %d outside any locked crossing (reset or unlocked)"
+                       % self.tw[n][0])
+        for c in st.twx:
+            self.error("m_tw_data changed inside a crossing at cycle %d" % c)
+
+    def _outside_until(self, time):
+        while self.host_pos < len(self.host_ops) and self.host_ops[self.host_pos][1] <= time:
+            kind, t, _, op = self.host_ops[self.host_pos]
+            self.host_pos += 1
+            self.error("%s response at cycle %d for 0x%05x while the core is in reset"
+                       % ("write" if kind == "W" else "read", t, op["addr"]))
+
+    def _index_words(self):
+        dtype = [("cycle", np.int64), ("port", np.int64), ("data", np.uint32),
+                 ("tag", np.uint32), ("par", np.uint32)]
+        words = np.array(self.st.words, dtype=dtype)
+        words = words[np.argsort(words["cycle"], kind="stable")]
+        by_port = []
+        for p in range(IN_PORTS):
+            by_port.append(words[words["port"] == p])
+        bad = (words["port"] < 0) | (words["port"] >= IN_PORTS)
+        if bad.any():
+            self.error("input word on nonexistent port %d" % words["port"][bad][0])
+        return by_port
+
+    def _apply_aborts(self, until):
+        while self.abort_pos < len(self.aborts) and self.aborts[self.abort_pos][0] <= until:
+            cycle, kind, addr = self.aborts[self.abort_pos]
+            self.abort_pos += 1
+            if kind == "W":
+                dec = rm.decode(addr)
+                if dec and dec[0] == "table":
+                    self.banks.forget(dec[1], dec[2])
+
+    # SEGMENT
+    def run_segment(self, seg, tw_used):
+        first = np.searchsorted(self.strobes, seg.start)
+        if first >= len(self.strobes) or self.strobes[first] >= seg.end:
+            self._segment_without_lock(seg, tw_used)
+            return
+        t0 = int(self.strobes[first])
+        K = (seg.end - t0 + PHASES - 1) // PHASES
+        seg.t0 = t0
+        seg.K = K
+        self.seg = seg
+        self.t0 = t0
+        self.K = K
+        self._phase_errors(seg)
+        self._capture(seg)
+        self._samples(seg)
+        self._timing_pass(seg)
+        self._calibration_pass()
+        self._trigger_path()
+        self._veto_pass()
+        self._counters()
+        self._compare(seg, tw_used)
+        self._check_status_reads()
+        self._check_hold(seg)
+
+    def _segment_without_lock(self, seg, tw_used):
+        lo = np.searchsorted(self.tw_cycles, seg.start)
+        hi = np.searchsorted(self.tw_cycles, seg.end)
+        if hi > lo:
+            tw_used[lo:hi] = True
+            self.error("m_tw_valid high at cycle %d before the phase lock" % self.tw[lo][0])
+
+    def _phase_errors(self, seg):
+        lo = np.searchsorted(self.strobes, seg.t0)
+        hi = np.searchsorted(self.strobes, seg.end)
+        s = self.strobes[lo:hi]
+        off = (s - seg.t0) % PHASES != 0
+        present = np.zeros(self.K, dtype=bool)
+        present[((s[~off] - seg.t0) // PHASES)] = True
+        late = np.nonzero(~present)[0]
+        self.phase_error_crossings = np.concatenate([(s[off] - seg.t0) // PHASES, late])
+        if len(self.phase_error_crossings):
+            self.bump("phase_errors", len(self.phase_error_crossings))
+
+    # INPUT CAPTURE
+    def _capture(self, seg):
+        K = self.K
+        self.cap_valid = np.zeros((IN_PORTS, K), dtype=bool)
+        self.cap_data = np.zeros((IN_PORTS, K), dtype=np.uint32)
+        self.cap_tag = np.zeros((IN_PORTS, K), dtype=np.uint32)
+        self.cap_par = np.zeros((IN_PORTS, K), dtype=np.uint32)
+        self.overrun_at = [[] for _ in range(IN_PORTS)]
+        for p in range(IN_PORTS):
+            words = self.words_by_port[p]
+            if len(words) == 0:
+                continue
+            cycles = words["cycle"]
+            inside = (cycles >= seg.t0) & (cycles < seg.end)
+            w = words[inside]
+            c = (w["cycle"] - seg.t0) // PHASES
+            first = np.ones(len(c), dtype=bool)
+            first[1:] = c[1:] != c[:-1]
+            self.overrun_at[p] = c[~first].tolist()
+            cf = c[first]
+            self.cap_valid[p, cf] = True
+            self.cap_data[p, cf] = w["data"][first]
+            self.cap_tag[p, cf] = w["tag"][first] & 0xFFF
+            self.cap_par[p, cf] = w["par"][first] & 1
+            self.bump("overruns", len(self.overrun_at[p]))
+
+    def _samples(self, seg):
+        edges = [seg.t0 + PHASES * k - 2 for k in range(self.K)]
+        busy = level_at(self.busy_cycles, self.busy_values, edges)
+        self.busy_sample = np.array(busy, dtype=np.uint64)
+        cal = level_at(self.cal_cycles, self.cal_values, edges)
+        self.cal_sample = np.zeros((self.K, TW_PORTS), dtype=np.uint8)
+        for k, v in enumerate(cal):
+            if v:
+                for r in range(TW_PORTS):
+                    self.cal_sample[k, r] = (v >> (3 * r)) & 7
+
+    # HOST ACCESSES
+    def _host_until(self, time, k):
+        while self.host_pos < len(self.host_ops) and self.host_ops[self.host_pos][1] <= time:
+            kind, _, _, op = self.host_ops[self.host_pos]
+            self.host_pos += 1
+            if kind == "W":
+                self._host_write(op, k)
+            else:
+                self._host_read(op, k)
+
+    def _host_write(self, w, k):
+        addr = w["addr"]
+        dec = rm.decode(addr)
+        writable = dec is not None and not (dec[0] == "reg" and dec[1].kind == rm.RO) \
+            and not (dec[0] == "table" and dec[1].readonly)
+        expect = 0 if writable else 2
+        if w["resp"] != expect:
+            self.error("write 0x%05x data 0x%08x at cycle %d: BRESP %d, expected %d"
+                       % (addr, w["data"], w["time"], w["resp"], expect))
+        if not writable:
+            self.bump("write_slverr")
+            return
+        held = False
+        if dec[0] == "table":
+            spec, entry = dec[1], dec[2]
+            self.banks.write(spec, entry, w["data"])
+            held = True
+            self.bump("table_writes")
+            if spec.name in rm.HELD_TABLE_RAMS:
+                self._table_latency(w, "write")
+        else:
+            reg = dec[1]
+            old, new, data = self.regs.write(reg, w["data"], w["strb"])
+            held = reg.kind == rm.SHADOW or reg.name in ("LB_ARM", "LB_CMD")
+            self._register_side_effects(reg, old, new, data, w)
+        if held:
+            self.held_accesses.append((w["time"], w["issue"], "write 0x%05x" % addr))
+
+    def _register_side_effects(self, reg, old, new, data, w):
+        if reg.name == "BCR_CTRL" and data >> 17 & 1:
+            self.bcr_request = True
+        elif reg.name == "ECR_CTRL":
+            q = reg.index
+            if data >> 17 & 1:
+                self.ecr_request[q] = True
+            if (new >> 16 & 1) and not (old >> 16 & 1):
+                self.ecr_count[q] = 0
+        elif reg.name == "LB_CMD":
+            if data & 1:
+                self.close_pending = True
+            if data & 2 and self.unreleased:
+                self.unreleased = False
+            self.regs.value[reg.addr] = 0
+        if reg.name in ("BCR_CTRL", "ECR_CTRL", "PART_ONDEMAND", "TIM_CTRL", "ECR_PERIOD"):
+            self._near_phase_zero(w, reg.name)
+
+    def _near_phase_zero(self, w, name):
+        if self.t0 is None or w["time"] < self.t0:
+            return
+        phase = (w["time"] - self.t0) % PHASES
+        if phase in (9, 0, 1):
+            self.bump("timed_writes_near_phase0")
+            self.note("write to %s completed at phase %d (cycle %d); the model takes effect "
+                      "at phase 0 when BVALID was sampled at or before it" % (name, phase, w["time"]))
+
+    def _table_latency(self, op, what):
+        self.table_accesses.append((op["issue"], op["time"], "%s 0x%05x" % (what, op["addr"])))
+
+    def _host_read(self, r, k):
+        addr = r["addr"]
+        dec = rm.decode(addr)
+        self.bump("reads")
+        if r["data"] is None:
+            expect = self.banks.read(dec[1], dec[2]) if dec and dec[0] == "table" else 0
+            if expect is not None:
+                self.error("read of 0x%05x at cycle %d returned unknown bits" % (addr, r["time"]))
+            else:
+                self.bump("unknown_reads_of_unwritten_entries")
+            return
+        if dec is None:
+            if r["resp"] != 2 or r["data"] != 0:
+                self.error("read of unmapped 0x%05x at cycle %d: RRESP %d data 0x%08x, "
+                           "expected SLVERR and 0" % (addr, r["time"], r["resp"], r["data"]))
+            self.bump("read_slverr")
+            return
+        if r["resp"] != 0:
+            self.error("read of 0x%05x at cycle %d: RRESP %d, expected OKAY"
+                       % (addr, r["time"], r["resp"]))
+            return
+        if dec[0] == "table":
+            spec, entry = dec[1], dec[2]
+            self.held_accesses.append((r["time"], r["issue"], "read 0x%05x" % addr))
+            if spec.name in rm.HELD_TABLE_RAMS:
+                self._table_latency(r, "read")
+            expect = self.banks.read(spec, entry)
+            if expect is not None:
+                self._check_read(r, expect, spec.name)
+            return
+        reg = dec[1]
+        if reg.kind in (rm.RW, rm.SHADOW) and reg.name not in ("LB_ARM",):
+            expect = self.regs.value[reg.addr] & reg.mask
+            mask = M32
+            if reg.name in ("BCR_CTRL", "ECR_CTRL"):
+                mask = ~(1 << 17) & M32
+            self._check_read(r, expect, reg.name, mask)
+        elif reg.name in ("ID", "BUILD"):
+            self._check_read(r, reg.reset, reg.name)
+        elif reg.name == "FREQ_STATUS":
+            if self._ref_reset_recent(r["time"]) and r["data"] & 1:
+                self.error("FREQ_STATUS.valid read 1 at cycle %d, right after a reference reset"
+                           % r["time"])
+        else:
+            if reg.name == "LB_ARM":
+                r["live"] = self.regs.value[reg.addr]
+            elif reg.name == "LB_STATUS":
+                r["live"] = int(self.waiting) | int(self.unreleased) << 1 | int(self.decided) << 2
+            elif reg.name == "LB_CMD":
+                r["live"] = int(self.close_pending)
+            self.status_reads.append(r)
+
+    def _ref_reset_recent(self, cycle):
+        gate = self.regs.get("FREQ_GATE") * PHASES
+        last_release = None
+        for c, v in self.st.ref_resets:
+            if c <= cycle and v == 1:
+                last_release = c
+        return last_release is not None and cycle - last_release < gate
+
+    def _check_read(self, r, expect, name, mask=M32):
+        self.bump("reads_checked")
+        if (r["data"] ^ expect) & mask:
+            self.error("read %s 0x%05x at cycle %d: 0x%08x, expected 0x%08x"
+                       % (name, r["addr"], r["time"], r["data"], expect & mask))
+
+    # TIMING, FLYWHEEL, SEQUENCER, BCR AND ECR
+    def _timing_pass(self, seg):
+        K = self.K
+        t0 = seg.t0
+        self.x = np.full(K, -1, dtype=np.int64)
+        self.pred1 = np.full(K, -1, dtype=np.int64)
+        self.pred2 = np.full(K, -1, dtype=np.int64)
+        self.orbit_no = np.zeros(K, dtype=np.int64)
+        self.block_of = np.full(K, -1, dtype=np.int64)
+        self.ob = np.zeros(K, dtype=bool)
+        self.bcr = np.zeros(K, dtype=bool)
+        self.ecr = np.zeros((K, PARTS), dtype=bool)
+        self.guard = np.zeros((K, PARTS), dtype=bool)
+        self.ondemand = np.zeros((K, PARTS), dtype=bool)
+        self.hist = {name: np.zeros(K, dtype=np.int64) for name in
+                     ("ORBIT_NUMBER", "EARLY_ORBITS", "MISSING_ORBITS", "RELOCKS", "LB_NUMBER",
+                      "LB_STATUS", "LB_CLOSED_NUMBER", "LB_CLOSED_FIRST_ORBIT",
+                      "LB_CLOSED_ORBITS", "TIM_STATUS", "LB_ARM", "LB_CMD", "CROSSING",
+                      "PHASE_ERRORS")}
+        self.blocks = []
+        self.held_accesses = []
+        self.table_accesses = []
+        self.status_reads = []
+        self.bcr_request = False
+        self.ecr_request = [False] * PARTS
+        self.ecr_count = [0] * PARTS
+        self.close_pending = False
+        self.unreleased = False
+        self.lock = None
+        self.decided = False
+        self.waiting = False
+        latched = 0
+        orbits_in_block = 0
+        orbit_number = 0
+        block_number = 0
+        closed = (0, 0, 0)
+        early = missing = relocks = 0
+        cand = None
+        ecr_pending = [None] * PARTS
+        ecr_requested = [False] * PARTS
+        ob = False
+        phase_err_at = np.zeros(K, dtype=np.int64)
+        for c in self.phase_error_crossings:
+            phase_err_at[int(c)] += 1
+        phase_err_cum = np.cumsum(phase_err_at)
+        x = -1
+        for k in range(K):
+            tp = t0 + PHASES * k
+            self._host_until(tp, k)
+            for q in range(PARTS):
+                self.ondemand[k, q] = bool(self.regs.get("PART_ONDEMAND", q) & 1)
+            pulse = tp in self.orbit_set and k > 0
+            if self.lock is None:
+                if pulse:
+                    self.lock = k
+                    x = 0
+                    orbit_number = 0
+                    orbits_in_block = 1
+                    block_number = 0
+                    self._open_block(k, 0, 0, 0)
+                    new_orbit = True
+                    error = False
+                else:
+                    self._record(k, x, orbit_number, block_number, early, missing, relocks,
+                                 self.waiting, self.decided, closed, ob, phase_err_cum[k])
+                    continue
+            else:
+                x = (x + 1) % ORBIT
+                new_orbit = False
+                error = False
+
+                # LB DECISION
+                if x == ORBIT - DECIDE_BEFORE and not self.decided:
+                    lb_orbits = max(1, self.regs.get("LB_ORBITS"))
+                    due = self.close_pending or (self.regs.get("LB_CTRL") & 1
+                                                 and orbits_in_block >= lb_orbits)
+                    if due:
+                        if self.unreleased:
+                            self.waiting = True
+                            self.bump("boundary_waits")
+                        else:
+                            self.decided = True
+                            self.waiting = False
+                            arm_addr = rm.reg_addr("LB_ARM")
+                            latched = self.regs.value[arm_addr]
+                            self.regs.value[arm_addr] = 0
+                            self.close_pending = False
+
+                # ORBIT PULSE
+                if cand is not None and x == cand[0] and not pulse:
+                    cand = None
+                if x == 0:
+                    if pulse:
+                        cand = None
+                    else:
+                        missing += 1
+                        error = True
+                        self.bump("missing_orbits")
+                elif pulse:
+                    early += 1
+                    error = True
+                    self.bump("early_orbits")
+                    if cand is not None and cand[0] == x and k - cand[2] == ORBIT:
+                        cand = (x, cand[1] + 1, k)
+                    else:
+                        cand = (x, 1, k)
+                    threshold = self.regs.get("TIM_CTRL") & 0xF
+                    if threshold and cand[1] >= threshold:
+                        if self.decided:
+                            self.bump("relock_blocked")
+                        else:
+                            relocks += 1
+                            self.bump("relocks")
+                            x = 0
+                            cand = None
+                if x == 0:
+                    new_orbit = True
+                    orbit_number += 1
+                    if self.decided:
+                        self.decided = False
+                        closed = (block_number, self.blocks[-1].first_orbit, orbits_in_block)
+                        block_number += 1
+                        orbits_in_block = 1
+                        self.unreleased = True
+                        self._boundary(k, block_number, orbit_number, latched)
+                        latched = 0
+                    else:
+                        orbits_in_block += 1
+
+            # ORBIT-ERROR BUSY
+            if error:
+                ob = True
+            elif x == 0:
+                ob = False
+            self.ob[k] = ob
+
+            # ECR DECISION
+            if new_orbit:
+                for q in range(PARTS):
+                    if ecr_pending[q] is not None and ecr_requested[q]:
+                        self.ecr_request[q] = True
+                        self.bump("ecr_carried_over_relock")
+                    ctrl = self.regs.get("ECR_CTRL", q)
+                    e = ctrl & 0xFFF
+                    due = False
+                    ecr_requested[q] = False
+                    if self.ecr_request[q] and e < ORBIT:
+                        due = True
+                        ecr_requested[q] = True
+                        self.ecr_request[q] = False
+                    if ctrl >> 16 & 1:
+                        if self.ecr_count[q] == 0:
+                            due = True
+                            period = self.regs.get("ECR_PERIOD", q) & 0xFFFF
+                            self.ecr_count[q] = max(period, 1) - 1
+                        else:
+                            self.ecr_count[q] -= 1
+                    ecr_pending[q] = None
+                    if due and e < ORBIT:
+                        guard = self.regs.get("ECR_GUARD", q)
+                        lo = k + max(0, e - (guard & 0xFF))
+                        hi = k + e + (guard >> 8 & 0xFF)
+                        self.guard[lo:min(hi + 1, K), q] = True
+                        ecr_pending[q] = e
+                        self.bump("ecr_decisions")
+            for q in range(PARTS):
+                if ecr_pending[q] is not None and x == ecr_pending[q]:
+                    self.ecr[k, q] = True
+                    ecr_pending[q] = None
+
+            # BCR
+            bcr_ctrl = self.regs.get("BCR_CTRL")
+            if x == (bcr_ctrl & 0xFFF) and (bcr_ctrl >> 16 & 1 or self.bcr_request):
+                self.bcr[k] = True
+                self.bcr_request = False
+
+            self._record(k, x, orbit_number, block_number, early, missing, relocks,
+                         self.waiting, self.decided, closed, ob, phase_err_cum[k])
+
+        self._host_until(seg.end - 1, K)
+        locked = self.x >= 0
+        self.locked = locked
+        prev1 = np.concatenate([[-1], self.x[:-1]])
+        prev2 = np.concatenate([[-1, -1], self.x[:-2]])[:K]
+        self.pred1 = np.where(prev1 >= 0, (prev1 + 1) % ORBIT, -1)
+        self.pred2 = np.where(prev2 >= 0, (prev2 + 2) % ORBIT, -1)
+        self.pred1[~locked] = -1
+        self.pred2[~locked] = -1
+
+    def _record(self, k, x, orbit_number, block_number, early, missing, relocks, waiting,
+                decided, closed, ob, phase_errors):
+        self.x[k] = x if self.lock is not None else -1
+        self.orbit_no[k] = orbit_number
+        self.block_of[k] = len(self.blocks) - 1 if self.lock is not None else -1
+        h = self.hist
+        h["ORBIT_NUMBER"][k] = orbit_number
+        h["EARLY_ORBITS"][k] = early
+        h["MISSING_ORBITS"][k] = missing
+        h["RELOCKS"][k] = relocks
+        h["LB_NUMBER"][k] = block_number
+        h["LB_STATUS"][k] = int(waiting) | int(self.unreleased) << 1 | int(decided) << 2
+        h["LB_CLOSED_NUMBER"][k] = closed[0]
+        h["LB_CLOSED_FIRST_ORBIT"][k] = closed[1]
+        h["LB_CLOSED_ORBITS"][k] = closed[2]
+        h["TIM_STATUS"][k] = 1 | int(self.lock is not None) << 1 | int(ob) << 2
+        h["LB_ARM"][k] = self.regs.get("LB_ARM")
+        h["LB_CMD"][k] = int(self.close_pending)
+        h["CROSSING"][k] = max(x, 0) if self.lock is not None else 0
+        h["PHASE_ERRORS"][k] = phase_errors
+
+    def _snapshot_tables(self):
+        tables = {}
+        for name in TRIGGER_TABLES:
+            tables[name] = self.banks.active_copy(name)
+        return tables
+
+    def _open_block(self, k, number, first_orbit, latched):
+        swapped = {g: bool(latched >> g & 1) for g in range(7)}
+        cfg = BlockConfig(number, k, first_orbit, dict(self.regs.active),
+                          self._snapshot_tables(), swapped)
+        self.blocks.append(cfg)
+
+    def _boundary(self, k, number, orbit_number, latched):
+        for g in rm.TABLE_GROUPS:
+            if latched >> g & 1:
+                self.banks.flip(g)
+        if latched >> rm.GRP_REGS & 1:
+            self.regs.copy_to_active()
+        self.bump("boundaries")
+        self.bump("swaps_with_groups_%02x" % latched)
+        self._open_block(k, number, orbit_number, latched)
+
+    # CALIBRATION ARBITER
+    def _calibration_pass(self):
+        K = self.K
+        self.cal_type = np.zeros((K, TW_PORTS), dtype=np.uint8)
+        self.cal_input = np.zeros((K, PARTS), dtype=bool)
+        armed = [True] * TW_PORTS
+        zero_run = [0] * TW_PORTS
+        pointer = 0
+        s = self.cal_sample
+        active = s.any(axis=1)
+        for c in range(K):
+            if not active[c] and (c == 0 or not active[c - 1]) and all(armed):
+                continue
+            for r in range(TW_PORTS):
+                if not armed[r]:
+                    if s[c, r] == 0:
+                        zero_run[r] += 1
+                        if zero_run[r] >= 2:
+                            armed[r] = True
+                    else:
+                        zero_run[r] = 0
+            n = c + 1
+            if c == 0 or n >= K or not self.locked[n]:
+                continue
+            cfg = self.blocks[self.block_of[n]]
+            ctrl = cfg.reg("CAL_CTRL")
+            if not ctrl >> 8 & 1:
+                continue
+            turn = cfg.reg("CAL_TURN")
+            modulus = max(turn & 0xFFFF, 1)
+            if self.orbit_no[n] % modulus != turn >> 16:
+                continue
+            bg_data, bg_known = cfg.tables["BUNCH_GROUP"]
+            number = self.pred2[n]
+            if number < 0:
+                continue
+            if not bg_known[number]:
+                raise ModelError("calibration uses an unwritten bunch-group word %d" % number)
+            if not bg_data[number] >> (ctrl & 0xF) & 1:
+                continue
+            enables = cfg.reg("CAL_ENABLE")
+            for step in range(TW_PORTS):
+                r = (pointer + step) % TW_PORTS
+                if armed[r] and enables >> r & 1 and s[c, r] != 0 and s[c, r] == s[c - 1, r]:
+                    self.cal_type[n, r] = s[c, r]
+                    part = cfg.reg("PORT_PARTITION", r // 16) >> (2 * (r % 16)) & 3
+                    self.cal_input[n, part] = True
+                    armed[r] = False
+                    zero_run[r] = 0
+                    pointer = (r + 1) % TW_PORTS
+                    self.bump("cal_grants")
+                    break
+
+    # TRIGGER PATH
+    def _trigger_path(self):
+        K = self.K
+        self.tbp = np.zeros((K, ITEMS), dtype=bool)
+        self.tap = np.zeros((K, ITEMS), dtype=bool)
+        self.inputs = np.zeros((K, 400), dtype=bool)
+        self.align_err = np.zeros((3, IN_PORTS, K), dtype=bool)  # missing, tag, parity
+        self.align_undefined = np.zeros((IN_PORTS, K), dtype=bool)
+        self._generators()
+        for b, cfg in enumerate(self.blocks):
+            ks = np.nonzero(self.block_of == b)[0]
+            if len(ks) == 0:
+                continue
+            self._check_known(cfg)
+            for lo in range(0, len(ks), CHUNK):
+                self._block_chunk(cfg, ks[lo:lo + CHUNK])
+        self._prescaler()
+
+    def _generators(self):
+        K = self.K
+        self.rgen = np.zeros((K, rm.RGENS), dtype=bool)
+        self.pgen = np.zeros((K, rm.PGENS), dtype=bool)
+        state = [None] * rm.RGENS
+        started = [False] * rm.PGENS
+        count = [0] * rm.PGENS
+        current = -1
+        for k in np.nonzero(self.locked)[0]:
+            b = self.block_of[k]
+            cfg = self.blocks[b]
+            if b != current:
+                current = b
+                if cfg.swapped[rm.GRP_REGS]:
+                    for g in range(rm.RGENS):
+                        seed = cfg.reg("RGEN_SEED", g)
+                        state[g] = seed if seed else SEED_ZERO_FIX
+                    started = [False] * rm.PGENS
+                thresh = [cfg.reg("RGEN_THRESH", g) for g in range(rm.RGENS)]
+                period = [cfg.reg("PGEN_PERIOD", j) for j in range(rm.PGENS)]
+                start = [cfg.reg("PGEN_START", j) for j in range(rm.PGENS)]
+            for g in range(rm.RGENS):
+                if state[g] is not None:
+                    state[g] = xorshift(state[g])
+                    self.rgen[k, g] = (state[g] >> 8) < thresh[g]
+                elif thresh[g]:
+                    raise ModelError("random generator threshold set without a seed load")
+            number = self.pred1[k]
+            for j in range(rm.PGENS):
+                if period[j] == 0:
+                    started[j] = False
+                elif number == start[j]:
+                    self.pgen[k, j] = True
+                    started[j] = True
+                    count[j] = 1
+                elif started[j]:
+                    if count[j] == period[j]:
+                        self.pgen[k, j] = True
+                        count[j] = 1
+                    else:
+                        count[j] = (count[j] + 1) & 0xFFFF
+            if number < 0:
+                self.pgen[k, :] = False
+        self.bump("rgen_fires", self.rgen.sum())
+        self.bump("pgen_fires", self.pgen.sum())
+
+    def _check_known(self, cfg):
+        en, en_known = cfg.tables["ITEM_ENABLE"]
+        used = (en & 0xF) != 0
+        if not np.all(en_known):
+            raise ModelError("block %d: item enables unknown" % cfg.number)
+        if not used.any() and not (cfg.reg("CAL_CTRL") >> 8 & 1):
+            return
+        for name in ("ITEM_TERMS", "ITEM_BGMASK", "ITEM_OUTPUT", "ITEM_PRESCALE",
+                     "ITEM_PSMODE"):
+            data, known = cfg.tables[name]
+            if np.any(used & ~known):
+                i = int(np.nonzero(used & ~known)[0][0])
+                raise ModelError("block %d: %s of enabled item %d was never written"
+                                 % (cfg.number, name, i))
+        terms, _ = cfg.tables["ITEM_TERMS"]
+        term_used = np.zeros(TERMS, dtype=bool)
+        for kk in range(4):
+            sel = used & ((en >> kk) & 1).astype(bool)
+            term_used[(terms[sel] >> (8 * kk)) & 0xFF] = True
+        sel_data, sel_known = cfg.tables["TERM_SELECT"]
+        tab_data, tab_known = cfg.tables["TERM_TABLE"]
+        for t in np.nonzero(term_used)[0]:
+            if not sel_known[8 * t:8 * t + 8].all() or not tab_known[32 * t:32 * t + 32].all():
+                raise ModelError("block %d: term %d used but not fully written" % (cfg.number, t))
+        bgmask, _ = cfg.tables["ITEM_BGMASK"]
+        bg_data, bg_known = cfg.tables["BUNCH_GROUP"]
+        if np.any(bgmask[used]) and not bg_known.all():
+            raise ModelError("block %d: bunch-group map used but not fully written" % cfg.number)
+
+    def _block_chunk(self, cfg, ks):
+        E = len(ks)
+        inputs = np.zeros((E, 512), dtype=bool)
+
+        # ALIGNER
+        for p in range(IN_PORTS):
+            acfg = cfg.reg("ALIGN_CFG", p)
+            delay = acfg & 0x3F
+            offset = acfg >> 8 & 0xFFF
+            emask = acfg >> 24 & 1
+            bitmask = cfg.reg("ALIGN_MASK", p)
+            j = ks - 1 - delay
+            before = j < 0
+            jj = np.where(before, 0, j)
+            valid = self.cap_valid[p, jj] & ~before
+            data = np.where(valid, self.cap_data[p, jj], 0).astype(np.uint32)
+            tag = self.cap_tag[p, jj].astype(np.int64)
+            number = self.pred1[ks]
+            tag_err = valid & (number >= 0) & (tag != (number + offset) % ORBIT)
+            v64 = (self.cap_data[p, jj].astype(np.uint64)
+                   | (self.cap_tag[p, jj].astype(np.uint64) << np.uint64(32))
+                   | (self.cap_par[p, jj].astype(np.uint64) << np.uint64(44)))
+            par_err = valid & (parity64(v64) != 0)
+            miss = ~valid
+            err = miss | tag_err | par_err
+            if emask:
+                data = np.where(err, 0, data).astype(np.uint32)
+            data &= np.uint32(bitmask)
+            self.align_err[0, p, ks] = miss
+            self.align_err[1, p, ks] = tag_err
+            self.align_err[2, p, ks] = par_err
+            self.align_undefined[p, ks] = before | (number < 0)
+            bits = ((data[:, None] >> np.arange(32, dtype=np.uint32)[None, :]) & 1).astype(bool)
+            inputs[:, 32 * p:32 * p + 32] = bits
+
+        # INTERNAL INPUTS
+        inputs[:, 384:388] = self.rgen[ks]
+        inputs[:, 388:390] = self.pgen[ks]
+        inputs[:, 390:394] = self.cal_input[ks]
+        self.inputs[ks] = inputs[:, :400]
+
+        en, _ = cfg.tables["ITEM_ENABLE"]
+        en = en & 0xF
+        if not en.any():
+            return
+
+        # TERMS
+        sel_data, _ = cfg.tables["TERM_SELECT"]
+        sel = sel_data.reshape(TERMS, 8).astype(np.int64) & 0x1FF
+        tab_data, _ = cfg.tables["TERM_TABLE"]
+        table = ((tab_data.reshape(TERMS, 32)[:, :, None] >> np.arange(8, dtype=np.uint32))
+                 & 1).reshape(TERMS, 256).astype(bool)
+        address = np.zeros((E, TERMS), dtype=np.int64)
+        for bit in range(8):
+            address |= inputs[:, sel[:, bit]].astype(np.int64) << bit
+        term = table[np.arange(TERMS)[None, :], address]
+
+        # ITEMS
+        item_terms, _ = cfg.tables["ITEM_TERMS"]
+        item = np.ones((E, ITEMS), dtype=bool)
+        for kk in range(4):
+            idx = ((item_terms >> (8 * kk)) & 0xFF).astype(np.int64)
+            use = ((en >> kk) & 1).astype(bool)
+            item &= term[:, idx] | ~use[None, :]
+        item &= (en != 0)[None, :]
+
+        # BUNCH GROUPS
+        bg_data, _ = cfg.tables["BUNCH_GROUP"]
+        bgmask, _ = cfg.tables["ITEM_BGMASK"]
+        number = self.pred2[ks]
+        word = np.where(number >= 0, bg_data[np.maximum(number, 0)], 0).astype(np.uint32)
+        tbp = item & ((word[:, None] & (bgmask[None, :] & 0xFFFF)) != 0)
+        self.tbp[ks] = tbp
+
+    def _prescaler(self):
+        K = self.K
+        locked_ks = np.nonzero(self.locked)[0]
+        if len(locked_ks) == 0:
+            return
+        epochs = []
+        for cfg in self.blocks:
+            if cfg is self.blocks[0] or cfg.swapped[rm.GRP_PRESCALE]:
+                epochs.append([cfg])
+            else:
+                epochs[-1].append(cfg)
+        starts = [e[0].start for e in epochs] + [K]
+        for n, epoch in enumerate(epochs):
+            lo, hi = starts[n], starts[n + 1]
+            ks = np.arange(lo, hi)
+            ks = ks[self.locked[ks]]
+            if len(ks) == 0:
+                continue
+            cfg = epoch[0]
+            q_data, _ = cfg.tables["ITEM_PRESCALE"]
+            mode, _ = cfg.tables["ITEM_PSMODE"]
+            q = q_data.astype(np.int64)
+            det = (mode & 1).astype(bool)
+            tbp = self.tbp[ks]
+            tap = np.zeros_like(tbp)
+            small = (q > 0) & (q < 256) | (~det & (q == 256))
+            tap[:, small] = tbp[:, small]
+
+            # DETERMINISTIC
+            dsel = det & (q >= 256)
+            if dsel.any():
+                counts = np.cumsum(tbp[:, dsel], axis=0, dtype=np.int64)
+                qd = q[dsel][None, :]
+                accepted = (counts * 256) // qd > ((counts - 1) * 256) // qd
+                tap[:, dsel] = tbp[:, dsel] & accepted
+                self.bump("det_tbp", tbp[:, dsel].sum())
+
+            # RANDOM
+            rsel = ~det & (q > 256)
+            if rsel.any() and tbp[:, rsel].any():
+                if not cfg.swapped[rm.GRP_PRESCALE]:
+                    raise ModelError("random-mode prescale active without a seed load")
+                seeds, seed_known = cfg.tables["PS_SEED"]
+                if not seed_known.all():
+                    raise ModelError("block %d: prescaler seeds not written" % cfg.number)
+                cut = np.zeros(ITEMS, dtype=np.int64)
+                cut[rsel] = (1 << 32) // q[rsel]
+                state = np.where(seeds == 0, SEED_ZERO_FIX, seeds).astype(np.uint32)
+                items_r = np.nonzero(rsel)[0]
+                lane_of = items_r % LANES
+                slot_of = items_r // LANES
+                for c0 in range(0, len(ks), CHUNK):
+                    sub = ks[c0:c0 + CHUNK]
+                    r = xorshift_sequence(state, 8 * len(sub)).reshape(len(sub), 8, LANES)
+                    state = r[-1, 7].copy()
+                    rnd = (r[:, slot_of, lane_of] >> np.uint32(8)).astype(np.int64)
+                    acc = rnd < cut[items_r][None, :]
+                    tap[c0:c0 + len(sub), items_r] = tbp[c0:c0 + len(sub)][:, items_r] & acc
+                self.bump("random_tbp", tbp[:, rsel].sum())
+            self.tap[ks] = tap
+
+    # VETO, L1A AND L1ID
+    def _veto_pass(self):
+        K = self.K
+        self.l1a = np.zeros((K, PARTS), dtype=bool)
+        self.ttype = np.zeros((K, PARTS), dtype=np.uint16)
+        self.veto_src = np.zeros((K, PARTS, 7), dtype=bool)
+        self.tap_q = np.zeros((K, PARTS), dtype=bool)
+        self.port_part = np.zeros((K, TW_PORTS), dtype=np.uint8)
+        self.l1id_hist = np.zeros((K, PARTS), dtype=np.int64)
+        self.tav = np.zeros((K, ITEMS), dtype=bool)
+        tap_tt = np.zeros((K, PARTS), dtype=np.uint16)
+        for b, cfg in enumerate(self.blocks):
+            ks = np.nonzero(self.block_of == b)[0]
+            if len(ks) == 0:
+                continue
+            out, _ = cfg.tables["ITEM_OUTPUT"]
+            part = out & 3
+            enabled = (out >> 2 & 1).astype(bool)
+            tt = (out >> 8 & 0xFF).astype(np.uint16)
+            tap = self.tap[ks]
+            for q in range(PARTS):
+                members = enabled & (part == q)
+                tq = tap[:, members]
+                self.tap_q[ks, q] = tq.any(axis=1)
+                if members.any():
+                    tt_q = np.where(tq, tt[members][None, :], 0)
+                    tap_tt[ks, q] = np.bitwise_or.reduce(tt_q, axis=1)
+            for r in range(TW_PORTS):
+                self.port_part[ks, r] = cfg.reg("PORT_PARTITION", r // 16) >> (2 * (r % 16)) & 3
+        last = [None] * PARTS
+        tokens = [deque(maxlen=64) for _ in range(PARTS)]
+        ecr_count = [0] * PARTS
+        event_count = [0] * PARTS
+        current = -1
+        tap_q = self.tap_q.tolist()
+        guard = self.guard.tolist()
+        ondemand = self.ondemand.tolist()
+        ecr = self.ecr.tolist()
+        ob = self.ob.tolist()
+        busy_sample = [int(v) for v in self.busy_sample]
+        block_of = self.block_of.tolist()
+        veto_rows = []
+        l1a_rows = []
+        l1id_rows = []
+        for k in np.nonzero(self.locked)[0].tolist():
+            b = block_of[k]
+            if b != current:
+                current = b
+                cfg = self.blocks[b]
+                pctrl = [cfg.reg("PART_CTRL", q) for q in range(PARTS)]
+                bmask = [cfg.reg("PART_BUSY_MASK", q) for q in range(PARTS)]
+                dtime = [cfg.reg("PART_DEADTIME", q) for q in range(PARTS)]
+                buckets = [[(cfg.reg("PART_BUCKET", (q, bb)) & 0x3F,
+                             cfg.reg("PART_BUCKET", (q, bb)) >> 16) for bb in range(4)]
+                           for q in range(PARTS)]
+                ro_ctrl = cfg.reg("RO_CTRL")
+            busy = busy_sample[k + 2] if k + 2 < K else 0
+            later = ondemand[k + 2] if k + 2 < K else [False] * PARTS
+            vrow = []
+            lrow = []
+            irow = []
+            for q in range(PARTS):
+                ctrl = pctrl[q]
+                if ctrl & 1 and ro_ctrl >> (4 + q) & 1:
+                    raise ModelError("readout busy enabled with readout records on: the readout "
+                                     "builder is not modelled yet")
+                d = dtime[q]
+                full = False
+                if ctrl & 0xF0:
+                    for bb in range(4):
+                        if ctrl >> (4 + bb) & 1:
+                            limit, window = buckets[q][bb]
+                            if limit and window and len(tokens[q]) >= limit \
+                                    and k - tokens[q][-limit] < window:
+                                full = True
+                v = (bool(busy & bmask[q]), False,
+                     d > 0 and last[q] is not None and k - last[q] <= d,
+                     full,
+                     bool(ctrl >> 2 & 1) and guard[k][q],
+                     later[q],
+                     bool(ctrl >> 1 & 1) and ob[k])
+                l1a = tap_q[k][q] and not any(v)
+                if ecr[k][q]:
+                    ecr_count[q] = (ecr_count[q] + 1) & 0xFF
+                    event_count[q] = 0
+                if l1a:
+                    event_count[q] = (event_count[q] + 1) & 0xFFFFFF
+                    last[q] = k
+                    tokens[q].append(k)
+                vrow.append(v)
+                lrow.append(l1a)
+                irow.append(ecr_count[q] << 24 | event_count[q])
+            veto_rows.append(vrow)
+            l1a_rows.append(lrow)
+            l1id_rows.append(irow)
+        ks_locked = np.nonzero(self.locked)[0]
+        if len(ks_locked):
+            self.veto_src[ks_locked] = np.array(veto_rows, dtype=bool)
+            self.l1a[ks_locked] = np.array(l1a_rows, dtype=bool)
+            self.l1id_hist[ks_locked] = np.array(l1id_rows, dtype=np.int64)
+            self.ttype = np.where(self.l1a, tap_tt, 0).astype(np.uint16)
+        vetoed = self.veto_src.any(axis=2)
+        for b, cfg in enumerate(self.blocks):
+            ks = np.nonzero(self.block_of == b)[0]
+            if len(ks) == 0:
+                continue
+            out, _ = cfg.tables["ITEM_OUTPUT"]
+            part = (out & 3).astype(np.int64)
+            enabled = (out >> 2 & 1).astype(bool)
+            self.tav[ks] = self.tap[ks] & enabled[None, :] & ~vetoed[ks][:, part]
+        self.bump("l1a", self.l1a.sum())
+        for q in range(PARTS):
+            times = np.nonzero(self.l1a[:, q])[0]
+            self.bump("window_ends", (np.diff(times) >= 65535).sum())
+        self.bump("items_with_tbp", 0)
+        self.bump("items_with_tav", 0)
+        self.cover["items_with_tbp"] = max(self.cover["items_with_tbp"],
+                                           int(self.tbp.any(axis=0).sum()))
+        self.cover["items_with_tav"] = max(self.cover["items_with_tav"],
+                                           int(self.tav.any(axis=0).sum()))
+        firsts = np.array([cfg.start for cfg in self.blocks[1:]], dtype=np.int64)
+        firsts = firsts[firsts < K]
+        self.bump("l1a_ecr_boundary", (self.l1a[firsts] & self.ecr[firsts]).any(axis=1).sum())
+        for b, cfg in enumerate(self.blocks):
+            ks = np.nonzero(self.block_of == b)[0]
+            ks = ks[ks + 2 < K]
+            for q in range(PARTS):
+                mask = np.uint64(cfg.reg("PART_BUSY_MASK", q))
+                outside = (self.busy_sample[ks + 2] & ~mask) != 0
+                self.bump("busy_masked_out", (outside & self.tap_q[ks, q]
+                                              & ~self.veto_src[ks, q, 0]).sum())
+        for s in range(7):
+            self.bump("veto_source_%d" % s, (self.veto_src[:, :, s] & self.tap_q).sum())
+        self.bump("bcr", self.bcr.sum())
+        self.bump("ecr", self.ecr.sum())
+
+    # PER-BLOCK COUNTERS
+    def _counters(self):
+        for b, cfg in enumerate(self.blocks):
+            ks = np.nonzero(self.block_of == b)[0]
+            if len(ks) == 0:
+                continue
+            entry = dict(block=cfg.number, first_orbit=cfg.first_orbit, events=int(len(ks)),
+                         tbp=self.tbp[ks].sum(axis=0).tolist(),
+                         tap=self.tap[ks].sum(axis=0).tolist(),
+                         tav=self.tav[ks].sum(axis=0).tolist())
+            parts = []
+            for q in range(PARTS):
+                vetoed = self.tap_q[ks, q] & self.veto_src[ks, q].any(axis=1)
+                parts.append(dict(l1a=int(self.l1a[ks, q].sum()),
+                                  tap=int(self.tap_q[ks, q].sum()),
+                                  vetoed=int(vetoed.sum()),
+                                  sources=[int(self.veto_src[ks, q, s].sum()) for s in range(7)],
+                                  deadtime_items=self._deadtime_items(ks, q, cfg),
+                                  deadtime_bunches=self._deadtime_bunches(ks, q)))
+            entry["partitions"] = parts
+            entry["vector"] = self._counter_vector(ks)
+            self.counters.append(entry)
+
+    def _counter_vector(self, ks):
+        """Counters of one block in the order of the counter map (3,568 values)."""
+        vector = np.zeros(3504 + 16 * PARTS, dtype=np.int64)
+        vector[0:ITEMS] = self.tbp[ks].sum(axis=0)
+        vector[1024:1024 + ITEMS] = self.tap[ks].sum(axis=0)
+        vector[2048:2048 + ITEMS] = self.tav[ks].sum(axis=0)
+        vector[3072:3472] = self.inputs[ks].sum(axis=0)
+        busy = self.busy_sample[ks]
+        for r in range(TW_PORTS):
+            vector[3472 + r] = int(((busy >> np.uint64(r)) & np.uint64(1)).sum())
+        for q in range(PARTS):
+            base = 3504 + 16 * q
+            vetoed = self.veto_src[ks, q].any(axis=1)
+            vector[base] = self.l1a[ks, q].sum()
+            vector[base + 1] = self.tap_q[ks, q].sum()
+            vector[base + 2] = vetoed.sum()
+            vector[base + 3:base + 10] = self.veto_src[ks, q].sum(axis=0)
+        return (vector & ((1 << 48) - 1)).tolist()
+
+    def _deadtime_items(self, ks, q, cfg):
+        out, _ = cfg.tables["ITEM_OUTPUT"]
+        members = ((out & 3) == q) & (out >> 2 & 1).astype(bool)
+        tap = self.tap[ks][:, members].sum()
+        tav = self.tav[ks][:, members].sum()
+        return None if tap == 0 else float(tav) / float(tap)
+
+    def _deadtime_bunches(self, ks, q):
+        # Live fraction per crossing number, weighted by the partition's TAP per crossing number.
+        numbers = self.x[ks]
+        weight = np.bincount(numbers, weights=self.tap_q[ks, q], minlength=ORBIT)
+        events = np.bincount(numbers, minlength=ORBIT)
+        vetoed = np.bincount(numbers, weights=self.veto_src[ks, q].any(axis=1), minlength=ORBIT)
+        if weight.sum() == 0:
+            return None
+        live = np.where(events > 0, 1.0 - vetoed / np.maximum(events, 1), 0.0)
+        return float((weight * live).sum() / weight.sum())
+
+    # TIMING WORDS
+    def expected_words(self):
+        K = self.K
+        words = np.zeros((K, TW_PORTS), dtype=np.uint32)
+        ev = np.arange(K) - LATENCY
+        ok = ev >= 0
+        ok[ok] = self.locked[ev[ok]]
+        e = ev[ok]
+        part = self.port_part[e].astype(np.uint32)
+        rows = np.arange(len(e))[:, None]
+        l1a = self.l1a[e][rows, part].astype(np.uint32)
+        tt = self.ttype[e][rows, part].astype(np.uint32)
+        ecr = self.ecr[e][rows, part].astype(np.uint32)
+        bcr = self.bcr[e].astype(np.uint32)[:, None]
+        cal = self.cal_type[e].astype(np.uint32)
+        words[ok] = l1a | part << 1 | tt << 3 | bcr << 11 | ecr << 12 | cal << 13
+        return words
+
+    def _compare(self, seg, tw_used):
+        K = self.K
+        t0 = seg.t0
+        expected = self.expected_words()
+        lo = np.searchsorted(self.tw_cycles, seg.start)
+        hi = np.searchsorted(self.tw_cycles, seg.end)
+        tw_used[lo:hi] = True
+        before = self.tw_cycles[lo:hi] < t0
+        if before.any():
+            self.error("m_tw_valid high at cycle %d before the phase lock"
+                       % self.tw_cycles[lo:hi][before][0])
+        seen_at = {}
+        for n in range(lo, hi):
+            t, value = self.tw[n]
+            if t < t0:
+                continue
+            off = (t - t0) % PHASES
+            if self.tw_offset is None:
+                self.tw_offset = off
+                if off != 0:
+                    self.error("m_tw_valid at phase %d (cycle %d), expected with the strobe"
+                               % (off, t))
+            if off != self.tw_offset:
+                self.error("m_tw_valid at cycle %d is at phase %d, earlier crossings at %d"
+                           % (t, off, self.tw_offset))
+                continue
+            c = (t - t0) // PHASES
+            if c in seen_at:
+                self.error("two timing words in crossing %d" % c)
+            seen_at[c] = value
+        off = self.tw_offset or 0
+        last_c = min((seg.end - 1 - t0 - off) // PHASES, K - 1)
+        seen = np.zeros((K, TW_PORTS), dtype=np.uint32)
+        present = np.zeros(K, dtype=bool)
+        for c, value in seen_at.items():
+            present[c] = True
+            seen[c] = np.frombuffer(value.to_bytes(64, "little"), dtype="<u2")
+        absent = np.nonzero(~present[:last_c + 1])[0]
+        if present[0]:
+            self.error("m_tw_valid with the first strobe (cycle %d); the first comes with the "
+                       "second strobe" % t0)
+        for c in absent:
+            if c == 0:
+                continue
+            self.error("no m_tw_valid in crossing %d (cycle %d)" % (c, t0 + PHASES * c + off))
+        self.compared_words += int(present.sum())
+        bad = (seen != expected) & present[:, None]
+        for c, r in zip(*np.nonzero(bad)):
+            self._mismatch(int(c), int(r), int(expected[c, r]), int(seen[c, r]))
+        self.bump("crossings_compared", int(present.sum()))
+
+    def _mismatch(self, c, r, exp, seen):
+        ev = c - LATENCY
+        number = int(self.x[ev]) if ev >= 0 else -1
+        fields = []
+        for name, lo_bit, width in (("l1a", 0, 1), ("partition", 1, 2), ("ttype", 3, 8),
+                                    ("bcr", 11, 1), ("ecr", 12, 1), ("cal", 13, 3)):
+            mask = (1 << width) - 1
+            a = exp >> lo_bit & mask
+            b = seen >> lo_bit & mask
+            if a != b:
+                fields.append("%s %x->%x" % (name, a, b))
+        text = ("crossing %d (cycle %d, event %d, bcid %d, block %d) port %d: expected 0x%04x "
+                "seen 0x%04x [%s]" % (c, self.t0 + PHASES * c + (self.tw_offset or 0), ev, number,
+                                      self.blocks[self.block_of[ev]].number if ev >= 0
+                                      and self.block_of[ev] >= 0 else -1,
+                                      r, exp, seen, ", ".join(fields)))
+        self.mismatches.append(text)
+
+    # STATUS READS
+    def _check_status_reads(self):
+        for r in self.status_reads:
+            dec = rm.decode(r["addr"])
+            reg = dec[1]
+            c = (r["time"] - self.t0) // PHASES if r["time"] >= self.t0 else -1
+            if c < 0:
+                continue
+            c = min(c, self.K - 1)
+            lo = max(c - 2, 0)
+            if reg.name in self.hist:
+                allowed = set(int(v) for v in self.hist[reg.name][lo:c + 1])
+                if "live" in r:
+                    allowed.add(r["live"])
+                self.bump("status_reads_checked")
+                if r["data"] not in allowed:
+                    self.error("read %s at cycle %d (crossing %d): 0x%x, expected one of %s"
+                               % (reg.name, r["time"], c, r["data"],
+                                  ", ".join("0x%x" % v for v in sorted(allowed))))
+            elif reg.name == "L1ID":
+                q = reg.index
+                lo = max(c - 6, 0)
+                hi = max(c - 1, 0)
+                allowed = set(int(v) for v in self.l1id_hist[lo:hi + 1, q])
+                if self.l1id_hist[lo:hi + 1, q].size == 0 or not self.locked[lo]:
+                    allowed.add(0)
+                self.bump("status_reads_checked")
+                if r["data"] not in allowed:
+                    self.error("read L1ID[%d] at cycle %d (crossing %d): 0x%08x, expected one of "
+                               "%s" % (q, r["time"], c, r["data"],
+                                       ", ".join("0x%08x" % v for v in sorted(allowed))))
+            elif reg.name in ("ALIGN_ERRORS0", "ALIGN_ERRORS1"):
+                self._check_align_counts(r, reg, c)
+
+    def _check_align_counts(self, r, reg, c):
+        p = reg.index
+        locked = self.locked
+        undefined = self.align_undefined[p] & locked
+        if reg.name == "ALIGN_ERRORS0":
+            fields = (("tag", self.align_err[1, p] & locked, undefined),
+                      ("parity", self.align_err[2, p] & locked, np.zeros(self.K, dtype=bool)))
+        else:
+            overrun = np.bincount(np.array(self.overrun_at[p], dtype=np.int64),
+                                  minlength=self.K) * self.locked
+            fields = (("missing", self.align_err[0, p] & locked, undefined),
+                      ("overrun", overrun, np.zeros(self.K, dtype=bool)))
+        for n, (name, series, maybe) in enumerate(fields):
+            series = np.asarray(series, dtype=np.int64)
+            sure = np.cumsum(np.where(maybe, 0, series))
+            most = np.cumsum(np.maximum(series, maybe.astype(np.int64)))
+            lo = int(sure[c - 3]) if c >= 3 else 0
+            hi = int(most[min(c + 1, self.K - 1)])
+            lo, hi = min(lo, 65535), min(hi, 65535)
+            value = r["data"] >> (16 * n) & 0xFFFF
+            self.bump("status_reads_checked")
+            if not lo <= value <= hi:
+                self.error("read %s[%d] at cycle %d: %s count %d, expected %d to %d"
+                           % (reg.name, p, r["time"], name, value, lo, hi))
+
+    # HOLD WINDOW AND TABLE LATENCY
+    def _check_hold(self, seg):
+        x = self.x
+        starts = np.nonzero(x == ORBIT - HOLD_BEFORE)[0]
+        ends = np.nonzero(x == HOLD_LAST + 1)[0]
+        windows = []
+        for s in starts:
+            after = ends[ends > s]
+            e = int(after[0]) if len(after) else self.K + 20
+            windows.append((seg.t0 + PHASES * int(s), seg.t0 + PHASES * e))
+        for time, issue, what in self.held_accesses:
+            if time < seg.t0:
+                continue
+            for ws, we in windows:
+                if ws + 1 <= time <= we:
+                    phase = (time - ws) % PHASES
+                    self.error("%s accepted at cycle %d, answered at cycle %d (crossing %s, phase %d) "
+                               "inside the host hold window (phase 0 of crossing %d at cycle %d to "
+                               "crossing %d at cycle %d)"
+                               % (what, issue, time, "ORBIT-%d" % (HOLD_BEFORE - (time - ws) // PHASES)
+                                  if time - ws < HOLD_BEFORE * PHASES else (time - ws) // PHASES
+                                  - HOLD_BEFORE, phase, ORBIT - HOLD_BEFORE, ws, HOLD_LAST + 1, we))
+        for issue, time, what in self.table_accesses:
+            if issue < seg.t0:
+                continue
+            busy = time - issue
+            for ws, we in windows:
+                busy -= max(0, min(time, we) - max(issue, ws))
+            if busy > 2 * PHASES + TABLE_SLACK:
+                self.error("%s took %d cycles outside the hold window (issued %d, answered %d)"
+                           % (what, busy, issue, time))
+            self.bump("table_latency_max", 0)
+            self.cover["table_latency_max"] = max(self.cover["table_latency_max"], busy)
+
+
+# Cover points each scenario must reach, besides an exact match of every word.
+COVER_GOALS = {
+    "latency": {"items_with_tav": ITEMS, "boundaries": 3, "l1a": 1000},
+    "bunch_groups": {"items_with_tbp": 48, "boundaries": 2},
+    "prescale": {"det_tbp": 1000, "random_tbp": 1000},
+    "prescale_switch": {"det_tbp": 1000, "random_tbp": 1000, "boundaries": 4},
+    "deadtime": {"veto_source_2": 1000},
+    "buckets": {"veto_source_3": 1000},
+    "long_windows": {"veto_source_2": 60000, "veto_source_3": 60000, "window_ends": 3},
+    "busy_mask": {"veto_source_0": 100, "busy_masked_out": 100},
+    "busy_edge": {"veto_source_0": 50},
+    "ecr_guard": {"ecr": 6, "veto_source_4": 20, "status_reads_checked": 20},
+    "l1a_ecr_boundary": {"l1a_ecr_boundary": 2},
+    "orbit_errors": {"missing_orbits": 1, "early_orbits": 3, "relocks": 1, "relock_blocked": 1,
+                     "veto_source_6": 100, "phase_errors": 2},
+    "swap_all": {"swaps_with_groups_7f": 2},
+    "shadow_rewrite": {"swaps_with_groups_7f": 2, "table_writes": 5000},
+    "late_release": {"boundary_waits": 1},
+    "aligner": {"status_reads_checked": 100, "overruns": 5},
+    "random": {"boundaries": 4, "l1a": 100, "reads_checked": 30},
+    "random_cal": {"boundaries": 4, "l1a": 100, "cal_grants": 10},
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Compare testbench logs with the reference model")
+    parser.add_argument("stim")
+    parser.add_argument("out")
+    parser.add_argument("--mismatches", help="file for every mismatch")
+    parser.add_argument("--counters", help="JSON file for per-block counters")
+    parser.add_argument("--print-limit", type=int, default=200)
+    parser.add_argument("--cover", action="append", default=[],
+                        help="NAME[=MIN]: fail unless cover point NAME reached MIN (default 1)")
+    args = parser.parse_args(argv)
+
+    st = parse_logs(args.stim, args.out)
+    model = Model(st)
+    try:
+        model.run()
+    except ModelError as exc:
+        model.error("stimulus cannot be modelled: %s" % exc)
+
+    for text in model.mismatches[:args.print_limit]:
+        print("MISMATCH " + text)
+    if len(model.mismatches) > args.print_limit:
+        print("... %d more mismatches in %s" % (len(model.mismatches) - args.print_limit,
+                                                 args.mismatches or "(not written)"))
+    if args.mismatches:
+        with open(args.mismatches, "w") as f:
+            for text in model.mismatches:
+                f.write(text + "\n")
+    if args.counters:
+        with open(args.counters, "w") as f:
+            json.dump(model.counters, f)
+    for text in model.errors[:args.print_limit]:
+        print("ERROR " + text)
+    if len(model.errors) > args.print_limit:
+        print("... %d more errors" % (len(model.errors) - args.print_limit))
+    shown = set()
+    for text in model.notes:
+        key = text.split("(")[0]
+        if key not in shown:
+            shown.add(key)
+            print("NOTE " + text)
+    goals = dict(COVER_GOALS.get(model.scenario, {}))
+    for spec in args.cover:
+        name, _, minimum = spec.partition("=")
+        goals[name] = int(minimum or 1)
+    for name, minimum in sorted(goals.items()):
+        if model.cover.get(name, 0) < minimum:
+            model.error("cover point %s reached %d, needs %d"
+                        % (name, model.cover.get(name, 0), minimum))
+            print("ERROR cover point %s reached %d, needs %d"
+                  % (name, model.cover.get(name, 0), minimum))
+    print("cover: " + ", ".join("%s=%d" % kv for kv in sorted(model.cover.items())))
+    print("timing words compared: %d crossings, output phase offset %s"
+          % (model.compared_words, model.tw_offset))
+    failed = bool(model.mismatches or model.errors)
+    if model.compared_words == 0:
+        print("ERROR no timing word was compared")
+        failed = True
+    print("MODEL %s: %d mismatches, %d errors" % ("FAILED" if failed else "PASSED",
+                                                  len(model.mismatches), len(model.errors)))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,269 @@
+import numpy as np
+
+ORBIT = 3564
+ITEMS = 1024
+TERMS = 256
+PARTS = 4
+IN_PORTS = 12
+TW_PORTS = 32
+LANES = ITEMS // 8
+RGENS = 4
+PGENS = 2
+
+ID_VALUE = 0x47435450
+BUILD_VALUE = (ITEMS & 0xFFF) | (PARTS << 12) | (TW_PORTS << 16) | (IN_PORTS << 24)
+
+# LB_ARM groups
+GRP_REGS = 0
+GRP_TERM_SELECT = 1
+GRP_TERM_TABLE = 2
+GRP_ITEM = 3
+GRP_PRESCALE = 4
+GRP_BUNCH_GROUP = 5
+GRP_HISTOGRAM = 6
+TABLE_GROUPS = (GRP_TERM_SELECT, GRP_TERM_TABLE, GRP_ITEM, GRP_PRESCALE,
+                GRP_BUNCH_GROUP, GRP_HISTOGRAM)
+
+# REGISTER KINDS
+RO = "RO"
+RW = "RW"
+W1C = "W1C"
+W1S = "W1S"
+SHADOW = "S"
+
+
+class Reg:
+    def __init__(self, name, addr, kind, mask, reset=0, index=None, w1s_mask=0):
+        self.name = name
+        self.addr = addr
+        self.kind = kind
+        self.mask = mask
+        self.reset = reset
+        self.index = index
+        self.w1s_mask = w1s_mask
+
+
+def _build_registers():
+    regs = []
+
+    def add(name, addr, kind, mask, reset=0, index=None, w1s_mask=0):
+        regs.append(Reg(name, addr, kind, mask, reset, index, w1s_mask))
+
+    add("ID", 0x000, RO, 0xFFFFFFFF, ID_VALUE)
+    add("BUILD", 0x004, RO, 0xFFFFFFFF, BUILD_VALUE)
+    add("STATUS", 0x008, W1C, 0x1FF)
+    add("IRQ_MASK", 0x00C, RW, 0x1FF)
+    add("SCRATCH", 0x010, RW, 0xFFFFFFFF)
+    add("TIM_CTRL", 0x100, RW, 0xF, 3)
+    add("TIM_STATUS", 0x104, RO, 0x7)
+    add("ORBIT_NUMBER", 0x108, RO, 0xFFFFFFFF)
+    add("PHASE_ERRORS", 0x10C, RO, 0xFFFFFFFF)
+    add("EARLY_ORBITS", 0x110, RO, 0xFFFFFFFF)
+    add("MISSING_ORBITS", 0x114, RO, 0xFFFFFFFF)
+    add("RELOCKS", 0x118, RO, 0xFFFFFFFF)
+    add("CROSSING", 0x11C, RO, 0xFFF)
+    add("BCR_CTRL", 0x120, RW, 0x10FFF, w1s_mask=1 << 17)
+    for q in range(PARTS):
+        add("ECR_CTRL", 0x130 + 0x10 * q, RW, 0x10FFF, index=q, w1s_mask=1 << 17)
+        add("ECR_PERIOD", 0x134 + 0x10 * q, RW, 0xFFFF, index=q)
+        add("ECR_GUARD", 0x138 + 0x10 * q, RW, 0xFFFF, index=q)
+        add("L1ID", 0x13C + 0x10 * q, RO, 0xFFFFFFFF, index=q)
+    add("LB_CTRL", 0x180, RW, 0x1)
+    add("LB_ORBITS", 0x184, RW, 0xFFFFFF, 1)
+    add("LB_CMD", 0x188, W1S, 0x3)
+    add("LB_ARM", 0x18C, RW, 0x7F)
+    add("LB_STATUS", 0x190, RO, 0x7)
+    add("LB_NUMBER", 0x194, RO, 0xFFFFFFFF)
+    add("LB_CLOSED_NUMBER", 0x198, RO, 0xFFFFFFFF)
+    add("LB_CLOSED_FIRST_ORBIT", 0x19C, RO, 0xFFFFFFFF)
+    add("LB_CLOSED_ORBITS", 0x1A0, RO, 0xFFFFFFFF)
+    for p in range(IN_PORTS):
+        add("ALIGN_CFG", 0x200 + 0x10 * p, SHADOW, 0x3F | (0xFFF << 8) | (1 << 24), index=p)
+        add("ALIGN_MASK", 0x204 + 0x10 * p, SHADOW, 0xFFFFFFFF, 0xFFFFFFFF, index=p)
+        add("ALIGN_ERRORS0", 0x208 + 0x10 * p, RO, 0xFFFFFFFF, index=p)
+        add("ALIGN_ERRORS1", 0x20C + 0x10 * p, RO, 0xFFFFFFFF, index=p)
+    add("ALIGN_ERRFLAGS", 0x2C0, W1C, (1 << IN_PORTS) - 1)
+    for g in range(RGENS):
+        add("RGEN_SEED", 0x300 + 8 * g, SHADOW, 0xFFFFFFFF, index=g)
+        add("RGEN_THRESH", 0x304 + 8 * g, SHADOW, 0xFFFFFF, index=g)
+    for j in range(PGENS):
+        add("PGEN_PERIOD", 0x320 + 8 * j, SHADOW, 0xFFFF, index=j)
+        add("PGEN_START", 0x324 + 8 * j, SHADOW, 0xFFF, index=j)
+    for q in range(PARTS):
+        base = 0x400 + 0x40 * q
+        add("PART_CTRL", base, SHADOW, 0xF7, index=q)
+        add("PART_BUSY_MASK", base + 4, SHADOW, 0xFFFFFFFF, index=q)
+        add("PART_DEADTIME", base + 8, SHADOW, 0xFFFF, index=q)
+        add("PART_ONDEMAND", base + 0xC, RW, 0x1, index=q)
+        for b in range(4):
+            add("PART_BUCKET", base + 0x10 + 4 * b, SHADOW, 0x3F | (0xFFFF << 16),
+                index=(q, b))
+    for k in range(TW_PORTS // 16):
+        add("PORT_PARTITION", 0x500 + 4 * k, SHADOW, 0xFFFFFFFF, index=k)
+    add("CAL_CTRL", 0x800, SHADOW, 0x10F)
+    add("CAL_TURN", 0x804, SHADOW, 0xFFFFFFFF)
+    add("CAL_ENABLE", 0x808, SHADOW, 0xFFFFFFFF)
+    add("RO_CTRL", 0x880, SHADOW, 0xF3)
+    add("RO_STATUS", 0x884, RO, 0x17F1F)
+    add("FREQ_GATE", 0x900, RW, 0xFFFFFF, 4096)
+    add("FREQ_COUNT", 0x904, RO, 0xFFFFFFFF)
+    add("FREQ_STATUS", 0x908, RO, 0x1)
+    add("BUSY_MON_CTRL", 0x90C, RW, 0x1F, 12)
+    for r in range(TW_PORTS):
+        add("BUSY_FRACTION", 0x980 + 4 * r, RO, 0xFFFFFFFF, index=r)
+    add("MON_STATUS", 0xB00, RO, 0x3F)
+    return regs
+
+
+REGISTERS = _build_registers()
+REG_BY_ADDR = {r.addr: r for r in REGISTERS}
+
+
+REG_BY_NAME = {(r.name, r.index): r.addr for r in REGISTERS}
+
+
+def reg_addr(name, index=None):
+    return REG_BY_NAME[(name, index)]
+
+
+# TABLES
+class TableSpec:
+    def __init__(self, name, base, entries, mask, group, readonly=False):
+        self.name = name
+        self.base = base
+        self.entries = entries
+        self.mask = mask
+        self.group = group
+        self.readonly = readonly
+
+
+TABLES = [
+    TableSpec("TERM_SELECT", 0x10000, TERMS * 8, 0x1FF, GRP_TERM_SELECT),
+    TableSpec("TERM_TABLE", 0x20000, TERMS * 32, 0xFF, GRP_TERM_TABLE),
+    TableSpec("ITEM_TERMS", 0x30000, ITEMS, 0xFFFFFFFF, GRP_ITEM),
+    TableSpec("ITEM_ENABLE", 0x31000, ITEMS, 0xF, GRP_ITEM),
+    TableSpec("ITEM_BGMASK", 0x32000, ITEMS, 0xFFFF, GRP_ITEM),
+    TableSpec("ITEM_OUTPUT", 0x33000, ITEMS, 0xFF07, GRP_ITEM),
+    TableSpec("ITEM_PRESCALE", 0x34000, ITEMS, 0xFFFFFFFF, GRP_PRESCALE),
+    TableSpec("ITEM_PSMODE", 0x35000, ITEMS, 0x1, GRP_PRESCALE),
+    TableSpec("ITEM_CUT", 0x36000, ITEMS, 0x1FFFFFF, GRP_PRESCALE, readonly=True),
+    TableSpec("PS_SEED", 0x600, LANES, 0xFFFFFFFF, GRP_PRESCALE),
+    TableSpec("HIST_SEL", 0xA00, 48, 0x7F3FF7, GRP_HISTOGRAM),
+    TableSpec("BUNCH_GROUP", 0x40000, ORBIT, 0xFFFF, GRP_BUNCH_GROUP),
+]
+TABLE_BY_NAME = {t.name: t for t in TABLES}
+HELD_TABLE_RAMS = ("TERM_TABLE", "BUNCH_GROUP")
+
+
+def decode(addr):
+    """Return ('reg', Reg) or ('table', TableSpec, entry) or None for unmapped."""
+    addr &= 0xFFFFC
+    reg = REG_BY_ADDR.get(addr)
+    if reg is not None:
+        return ("reg", reg)
+    for t in TABLES:
+        if t.base <= addr < t.base + 4 * t.entries:
+            return ("table", t, (addr - t.base) >> 2)
+    return None
+
+
+def cut_of(q):
+    if q == 0:
+        return 0
+    if q < 256:
+        return 1 << 24
+    return (1 << 32) // q
+
+
+class Banks:
+    """Both banks of every table, with a known flag per entry (power-up contents are unknown)."""
+
+    def __init__(self):
+        self.data = {}
+        self.known = {}
+        for t in TABLES:
+            if t.name == "ITEM_CUT":
+                continue
+            self.data[t.name] = np.zeros((2, t.entries), dtype=np.uint32)
+            self.known[t.name] = np.zeros((2, t.entries), dtype=bool)
+        self.active = {g: 0 for g in TABLE_GROUPS}
+
+    def core_reset(self):
+        self.active = {g: 0 for g in TABLE_GROUPS}
+        for name in ("ITEM_ENABLE", "ITEM_PRESCALE", "PS_SEED"):
+            self.data[name][:] = 0
+            self.known[name][:] = True
+
+    def shadow(self, group):
+        return 1 - self.active[group]
+
+    def write(self, spec, entry, value):
+        bank = self.shadow(spec.group)
+        self.data[spec.name][bank, entry] = value & spec.mask
+        self.known[spec.name][bank, entry] = True
+
+    def forget(self, spec, entry):
+        self.known[spec.name][:, entry] = False
+
+    def read(self, spec, entry):
+        if spec.name == "ITEM_CUT":
+            bank = self.shadow(spec.group)
+            if not self.known["ITEM_PRESCALE"][bank, entry]:
+                return None
+            q = int(self.data["ITEM_PRESCALE"][bank, entry])
+            cut = cut_of(q)
+            return None if cut is None else cut & spec.mask
+        bank = self.shadow(spec.group)
+        if not self.known[spec.name][bank, entry]:
+            return None
+        return int(self.data[spec.name][bank, entry])
+
+    def flip(self, group):
+        self.active[group] = 1 - self.active[group]
+
+    def active_copy(self, name):
+        spec = TABLE_BY_NAME[name]
+        bank = self.active[spec.group]
+        return self.data[name][bank].copy(), self.known[name][bank].copy()
+
+
+class RegFile:
+    """Plain registers, and the shadow and active copies of the S registers."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.value = {}
+        self.active = {}
+        for r in REGISTERS:
+            if r.kind in (RW, SHADOW, W1C, W1S):
+                self.value[r.addr] = r.reset
+            if r.kind == SHADOW:
+                self.active[r.addr] = r.reset
+
+    def write(self, reg, data, strb):
+        bytemask = 0
+        for b in range(4):
+            if strb >> b & 1:
+                bytemask |= 0xFF << (8 * b)
+        data &= bytemask
+        old = self.value[reg.addr]
+        if reg.kind == W1C:
+            new = old & ~data & reg.mask
+        elif reg.kind == W1S:
+            new = old | (data & reg.mask)
+        else:
+            new = ((old & ~bytemask) | data) & reg.mask
+        self.value[reg.addr] = new
+        return old, new, data
+
+    def copy_to_active(self):
+        for addr in self.active:
+            self.active[addr] = self.value[addr]
+
+    def get(self, name, index=None):
+        return self.value[reg_addr(name, index)]
+
+    def get_active(self, name, index=None):
+        return self.active[reg_addr(name, index)]

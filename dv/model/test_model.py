@@ -1,0 +1,559 @@
+import atexit
+import os
+import shutil
+import subprocess
+import sys
+import tempfile
+import unittest
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import gctp_model as gm  # noqa: E402
+import regmap as rm  # noqa: E402
+from regmap import ORBIT  # noqa: E402
+
+SCRATCH = tempfile.mkdtemp(prefix="gctp_model_")
+atexit.register(shutil.rmtree, SCRATCH, True)
+
+RESET_END = 20
+T0 = 25
+FIRST_NUMBER = ORBIT - 40  # crossing number of the clock recovery at the phase lock
+
+
+class Bench:
+    """Writes a stimulus log the way the testbench does, crossing by crossing."""
+
+    def __init__(self, orbits=3, first_number=FIRST_NUMBER):
+        self.first_number = first_number
+        self.crossings = (ORBIT - first_number) + orbits * ORBIT
+        self.lines = ["RST 0 0", "RST %d 1" % RESET_END, "REFRST 0 0", "REFRST %d 1" % RESET_END,
+                      "B 0 0", "C 0 0"]
+        self.missing_pulse = set()
+        self.extra_pulse = set()
+        self.words = {}  # (crossing, port) -> (data, phase, tag_delta, parity_flip)
+        self.default_words = True
+        self.host_time = T0 + 15
+        self.delay = [0] * rm.IN_PORTS
+        self.tag_offset = [0] * rm.IN_PORTS
+
+    # TIME
+    def cycle(self, k, phase=0):
+        return T0 + 10 * k + phase
+
+    def lock_crossing(self):
+        return ORBIT - self.first_number
+
+    def event_crossing(self, orbit, number):
+        return self.lock_crossing() + orbit * ORBIT + number
+
+    # HOST
+    def write(self, addr, data, at=None, strb=0xF, resp=0):
+        time = at if at is not None else self.host_time
+        self.lines.append("WR %d %d %05x %08x %x %d" % (time - 3, time, addr, data, strb, resp))
+        self.host_time = time + 7
+        return time
+
+    def read(self, addr, data, at, resp=0):
+        self.lines.append("RD %d %d %05x %08x %d" % (at - 3, at, addr, data, resp))
+
+    def reg(self, name, value, index=None, at=None):
+        return self.write(rm.reg_addr(name, index), value, at)
+
+    def table(self, name, entry, value, at=None):
+        return self.write(rm.TABLE_BY_NAME[name].base + 4 * entry, value, at)
+
+    def busy(self, cycle, value):
+        self.lines.append("B %d %x" % (cycle, value))
+
+    def cal(self, cycle, value):
+        self.lines.append("C %d %x" % (cycle, value))
+
+    def simple_item(self, item, term, input_bit, partition, ttype=1, prescale=256, bgmask=1,
+                    det=0):
+        """Item = one term = one input bit."""
+        for k in range(8):
+            self.table("TERM_SELECT", 8 * term + k, input_bit if k == 0 else 511)
+        for w in range(32):
+            self.table("TERM_TABLE", 32 * term + w, 0xAA)
+        self.table("ITEM_TERMS", item, term)
+        self.table("ITEM_ENABLE", item, 1)
+        self.table("ITEM_BGMASK", item, bgmask)
+        self.table("ITEM_OUTPUT", item, partition | 4 | ttype << 8)
+        self.table("ITEM_PRESCALE", item, prescale)
+        self.table("ITEM_PSMODE", item, det)
+
+    def all_bunch_groups(self, word_of):
+        for n in range(ORBIT):
+            self.table("BUNCH_GROUP", n, word_of(n))
+
+    def swap(self, groups=0x7F):
+        self.reg("LB_ARM", groups)
+        self.reg("LB_CMD", 1)
+
+    # LINKS
+    def word(self, k, port, data, phase=3, tag_delta=0, parity_flip=0):
+        self.words[(k, port)] = (data, phase, tag_delta, parity_flip)
+
+    def build(self, directory):
+        lines = list(self.lines)
+        xb = self.first_number
+        for k in range(self.crossings):
+            tp = self.cycle(k)
+            lines.append("S %d" % tp)
+            if (xb == 0 and k not in self.missing_pulse) or k in self.extra_pulse:
+                lines.append("O %d" % tp)
+            for p in range(rm.IN_PORTS):
+                if (k, p) in self.words:
+                    data, phase, tag_delta, parity_flip = self.words[(k, p)]
+                elif self.default_words:
+                    data, phase, tag_delta, parity_flip = 0, 3, 0, 0
+                else:
+                    continue
+                if data is None:
+                    continue
+                tag = (xb + 1 + self.delay[p] + self.tag_offset[p] + tag_delta) % ORBIT
+                par = (bin(data).count("1") + bin(tag).count("1") + parity_flip) & 1
+                lines.append("I %d %d %08x %03x %d" % (tp + phase, p, data, tag, par))
+            xb = (xb + 1) % ORBIT
+        lines.append("END %d" % self.cycle(self.crossings))
+        lines.sort(key=lambda s: int(s.split()[1]))
+        stim = os.path.join(directory, "stim.log")
+        with open(stim, "w") as f:
+            f.write("\n".join(lines) + "\n")
+        return stim
+
+
+def run_model(bench, out_words=None):
+    """Run the model on the bench; with out_words write an output log from them first."""
+    directory = tempfile.mkdtemp(dir=SCRATCH)
+    stim = bench.build(directory)
+    out = os.path.join(directory, "out.log")
+    with open(out, "w") as f:
+        if out_words is not None:
+            for cycle, value in out_words:
+                f.write("TW %d %0128x\n" % (cycle, value))
+    st = gm.parse_logs(stim, out)
+    model = gm.Model(st)
+    model.run()
+    return model, stim, out
+
+
+def errors(model):
+    return [e for e in model.errors if not e.startswith("no m_tw_valid")]
+
+
+def expected_log(model):
+    words = model.expected_words()
+    out = []
+    for c in range(1, model.K):
+        value = 0
+        for r in range(rm.TW_PORTS):
+            value |= int(words[c, r]) << (16 * r)
+        out.append((model.t0 + 10 * c, value))
+    return out
+
+
+def l1a_crossings(model, port=0):
+    words = model.expected_words()
+    return [int(c) for c in np.nonzero(words[:, port] & 1)[0]]
+
+
+def configure_and_swap(b, setup, groups=0x7F, bunch_groups=True):
+    if bunch_groups:
+        b.all_bunch_groups(lambda n: 1)
+    setup(b)
+    b.swap(groups)
+    b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(1, 20)))
+
+
+class ModelTests(unittest.TestCase):
+    def test_latency_of_one_word(self):
+        b = Bench(orbits=3)
+        configure_and_swap(b, lambda b: b.simple_item(5, 3, 40, 0))
+        b.delay = [0] * 12
+        k_in = b.event_crossing(1, 100)
+        b.word(k_in, 1, 1 << 8)  # input bit 40
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(l1a_crossings(m), [k_in + 1 + 8])
+        self.assertEqual(m.expected_words()[k_in + 9, 0], 1 | 1 << 3)
+
+    def test_delay_and_tag_offset_take_effect_at_the_boundary(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("ALIGN_CFG", 5 | 7 << 8, index=0)
+        configure_and_swap(b, setup)
+        b.delay[0] = 5
+        b.tag_offset[0] = 7
+        k_in = b.event_crossing(1, 200)
+        b.word(k_in, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(l1a_crossings(m), [k_in + 1 + 5 + 8])
+        self.assertFalse(m.align_err[1, 0, b.event_crossing(1, 0):].any())
+        self.assertTrue(m.align_err[1, 0, b.lock_crossing() + 1:b.event_crossing(1, 0)].all())
+
+    def test_error_mask_and_missing(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.simple_item(1, 1, 32, 1)
+            b.reg("ALIGN_CFG", 1 << 24, index=0)
+            b.reg("PORT_PARTITION", 0x55550000, index=0)
+        configure_and_swap(b, setup)
+        k = b.event_crossing(1, 300)
+        b.word(k, 0, 1, parity_flip=1)
+        b.word(k, 1, 1, parity_flip=1)
+        b.word(k + 5, 0, 1, tag_delta=1)
+        b.word(k + 5, 1, 1, tag_delta=1)
+        b.word(k + 9, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        words = m.expected_words()
+        self.assertEqual(words[k + 9, 0] & 1, 0)
+        self.assertEqual(words[k + 9, 8] & 1, 1)
+        self.assertEqual(words[k + 14, 8] & 1, 1)
+        self.assertEqual(words[k + 18, 0] & 1, 1)
+
+    def test_overrun_keeps_first_word(self):
+        b = Bench(orbits=3)
+        configure_and_swap(b, lambda b: b.simple_item(0, 0, 0, 0))
+        k = b.event_crossing(1, 300)
+        b.word(k, 0, 1, phase=2)
+        b.lines.append("I %d 0 00000000 %03x 0" % (b.cycle(k, 6), 0))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(l1a_crossings(m), [k + 9])
+        self.assertEqual(m.overrun_at[0], [k])
+
+    def test_deadtime_one(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("PART_DEADTIME", 1, index=0)
+        configure_and_swap(b, setup)
+        for k in range(b.event_crossing(1, 0), b.event_crossing(1, 10)):
+            b.word(k, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        first = b.event_crossing(1, 1) + 8
+        self.assertEqual(l1a_crossings(m), list(range(first, first + 10, 2)))
+
+    def test_buckets(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("PART_CTRL", 1 << 5, index=0)
+            b.reg("PART_BUCKET", 2 | 10 << 16, index=(0, 1))
+            b.reg("PART_BUCKET", 1 | 3 << 16, index=(0, 0))  # not selected
+        configure_and_swap(b, setup)
+        for k in range(b.event_crossing(1, 0), b.event_crossing(1, 40)):
+            b.word(k, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        got = [c - 8 - b.event_crossing(1, 0) for c in l1a_crossings(m)]
+        self.assertEqual(got, [1, 2, 11, 12, 21, 22, 31, 32])
+
+    def test_busy_sampling_phase(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("PART_BUSY_MASK", 1 << 4, index=0)
+        configure_and_swap(b, setup)
+        base = b.event_crossing(1, 500)
+        for k in range(base, base + 40):
+            b.word(k, 0, 1)
+        # Event n is decided in crossing n+2 from the level at phase 8 of crossing n+1.
+        n = base + 10
+        b.busy(b.cycle(n + 1, 8), 1 << 4)
+        b.busy(b.cycle(n + 1, 9), 0)
+        n2 = base + 20
+        b.busy(b.cycle(n2 + 1, 9), 1 << 4)
+        b.busy(b.cycle(n2 + 2, 9), 0)
+        b.busy(b.cycle(base + 30, 0), 1 << 3)  # masked out
+        b.busy(b.cycle(base + 31, 0), 0)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        events = [c - 8 for c in l1a_crossings(m)]
+        self.assertNotIn(n, events)
+        self.assertIn(n + 1, events)
+        self.assertIn(n2, events)
+        self.assertNotIn(n2 + 1, events)
+        self.assertTrue(all(e in events for e in range(base + 25, base + 35)))
+
+    def test_deterministic_prescale(self):
+        b = Bench(orbits=3)
+        configure_and_swap(b, lambda b: b.simple_item(0, 0, 0, 0, prescale=384, det=1))
+        start = b.event_crossing(1, 0)
+        for k in range(start, start + 30):
+            b.word(k, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        got = [c - 8 - start - 1 for c in l1a_crossings(m)]
+        # P = 1.5: TBPs 2, 3, 5, 6, ... accepted (A after each TBP: 256, 128, 0+accept...).
+        self.assertEqual(len(got), 20)
+        self.assertEqual(got[:4], [1, 2, 4, 5])
+
+    def test_random_prescale_and_seed(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(3, 0, 0, 0, prescale=4 * 256)
+            for lane in range(rm.LANES):
+                b.table("PS_SEED", lane, 0 if lane == 3 else lane + 100)
+        configure_and_swap(b, setup)
+        start = b.event_crossing(1, 0)
+        for k in range(start, start + 200):
+            b.word(k, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        # independent lane 3 sequence from the zero-seed replacement
+        y = gm.SEED_ZERO_FIX
+        expect = []
+        for e in range(start, start + 201):
+            for s in range(8):
+                y = gm.xorshift(y)
+                if s == 0:
+                    r = y >> 8
+            if e > start and r < (1 << 32) // 1024:
+                expect.append(e)
+        got = [c - 8 for c in l1a_crossings(m)]
+        self.assertEqual(got, expect)
+        self.assertGreater(len(got), 20)
+
+    def test_bunch_group_mask_uses_new_bank(self):
+        b = Bench(orbits=4)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0, bgmask=1 << 2)
+            b.all_bunch_groups(lambda n: 4 if n % 2 == 0 else 1)
+        configure_and_swap(b, setup, bunch_groups=False)
+        start = b.event_crossing(1, 0)
+        for k in range(start, start + 20):
+            b.word(k, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        got = [c - 8 - start for c in l1a_crossings(m)]
+        self.assertEqual(got, [2, 4, 6, 8, 10, 12, 14, 16, 18, 20])
+
+    def test_boundary_waits_for_release(self):
+        b = Bench(orbits=4)
+        b.simple_item(0, 0, 0, 0, bgmask=0)
+        b.swap()
+        # no release: the next close waits
+        b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(1, 100)))
+        b.reg("SCRATCH", 5, at=b.cycle(b.event_crossing(1, 110)))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(len(m.blocks), 2)
+        b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(2, 100)))
+        m, _, _ = run_model(b)
+        self.assertEqual([blk.start for blk in m.blocks],
+                         [b.lock_crossing(), b.event_crossing(1, 0), b.event_crossing(3, 0)])
+
+    def test_late_release_waits_an_orbit(self):
+        b = Bench(orbits=4)
+        b.simple_item(0, 0, 0, 0, bgmask=0)
+        b.swap()
+        b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(1, 50)))
+        b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(1, ORBIT - 2)))  # completes in the window
+        m, _, _ = run_model(b)
+        self.assertTrue(any("hold window" in e for e in errors(m)))
+        b.lines = [line for line in b.lines if "00188 00000002" not in line]
+        b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(2, 8), 3))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual([blk.start for blk in m.blocks],
+                         [b.lock_crossing(), b.event_crossing(1, 0), b.event_crossing(3, 0)])
+
+    def test_orbit_errors_and_relock(self):
+        b = Bench(orbits=6)
+        b.reg("TIM_CTRL", 2)
+        b.reg("BCR_CTRL", 0 | 1 << 16)
+        b.missing_pulse.add(b.event_crossing(1, 0))
+        shift = 100
+        for orbit in range(2, 6):  # the pulse moves by 100 crossings from orbit 2 on
+            b.missing_pulse.add(b.event_crossing(orbit, 0))
+            b.extra_pulse.add(b.event_crossing(orbit, shift))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        k_relock = b.event_crossing(3, shift)
+        self.assertEqual(m.x[k_relock], 0)
+        self.assertEqual(m.x[k_relock - 1], shift - 1)
+        self.assertEqual(m.hist["RELOCKS"][-1], 1)
+        self.assertEqual(m.hist["EARLY_ORBITS"][-1], 2)
+        self.assertEqual(m.hist["MISSING_ORBITS"][-1], 3)
+        self.assertFalse(m.ob[b.event_crossing(1, 0) - 1])
+        self.assertTrue(m.ob[b.event_crossing(1, 0):k_relock + ORBIT].all())
+        self.assertFalse(m.ob[k_relock + ORBIT])
+        self.assertTrue(m.bcr[k_relock])
+        self.assertEqual(m.pred1[k_relock], shift)
+        self.assertEqual(m.pred2[k_relock + 1], shift + 1)
+
+    def test_ecr_guard_and_l1id(self):
+        b = Bench(orbits=4)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("PART_CTRL", 1 << 2, index=0)
+        configure_and_swap(b, setup)
+        b.reg("ECR_GUARD", 3 | 2 << 8, index=0, at=b.cycle(b.event_crossing(1, 100)))
+        b.reg("ECR_CTRL", 50 | 1 << 17, index=0, at=b.cycle(b.event_crossing(1, 110)))
+        for n in range(40, 60):
+            b.word(b.event_crossing(2, n) - 1, 0, 1)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        got = [int(m.x[c - 8]) for c in l1a_crossings(m)]
+        self.assertEqual(got, [40, 41, 42, 43, 44, 45, 46, 53, 54, 55, 56, 57, 58, 59])
+        k = b.event_crossing(2, 50)
+        self.assertTrue(m.expected_words()[k + 8, 0] >> 12 & 1)
+        self.assertEqual(m.l1id_hist[b.event_crossing(2, 46), 0], 7)
+        self.assertEqual(m.l1id_hist[b.event_crossing(2, 53), 0], 1 << 24 | 1)
+
+    def test_periodic_generator_and_bcr_request(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 388, 2)
+            b.reg("PGEN_PERIOD", 1000, index=0)
+            b.reg("PGEN_START", 7, index=0)
+        configure_and_swap(b, setup)
+        b.reg("BCR_CTRL", 5 | 1 << 17, at=b.cycle(b.event_crossing(1, 100)))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        got = [int(m.x[c - 8]) for c in l1a_crossings(m, port=0)]
+        self.assertEqual(got, [])
+        b.reg("PORT_PARTITION", 2, index=0, at=b.cycle(b.event_crossing(1, 200)))
+        b.swap(1)
+        b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(2, 20)))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        got = [int(m.x[c - 8]) for c in l1a_crossings(m, port=0)]
+        self.assertEqual(got, [7, 1007, 2007, 3007])
+        bcr = [int(c) for c in np.nonzero(m.bcr)[0]]
+        self.assertEqual(bcr, [b.event_crossing(2, 5)])
+
+    def test_calibration_grant(self):
+        b = Bench(orbits=4)
+
+        def setup(b):
+            b.simple_item(0, 0, 391, 1)
+            b.all_bunch_groups(lambda n: 1 | (1 << 15 if n in (1000, 1001, 2000) else 0))
+            b.reg("CAL_CTRL", 15 | 1 << 8)
+            b.reg("CAL_TURN", 2 | 1 << 16)
+            b.reg("CAL_ENABLE", (1 << 3) | (1 << 17))
+            b.reg("PORT_PARTITION", 1 << 6, index=0)
+            b.reg("PORT_PARTITION", 1 << 2, index=1)
+        configure_and_swap(b, setup, bunch_groups=False)
+        base = b.event_crossing(1, 990)
+        b.cal(b.cycle(base, 4), 5 << 9 | 3 << 51)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        # orbit 1 is a calibration turn (1 mod 2 == 1): requester 3 first, then 17
+        self.assertEqual(m.cal_type[b.event_crossing(1, 1000), 3], 5)
+        self.assertEqual(m.cal_type[b.event_crossing(1, 1001), 17], 3)
+        self.assertFalse(m.cal_type[b.event_crossing(1, 2000)].any())
+        words = m.expected_words()
+        self.assertEqual(words[b.event_crossing(1, 1000) + 8, 3] >> 13, 5)
+        self.assertEqual(words[b.event_crossing(1, 1000) + 8, 3] & 7, 3)
+        self.assertEqual(words[b.event_crossing(1, 1001) + 8, 17] >> 13, 3)
+        self.assertEqual(words[b.event_crossing(1, 1001) + 8, 3] >> 13, 0)
+
+    def test_read_checks(self):
+        b = Bench(orbits=2)
+        b.reg("SCRATCH", 0x12345678)
+        b.read(0x10, 0x12345678, at=b.host_time + 5)
+        b.read(0x0, rm.ID_VALUE, at=b.host_time + 12)
+        b.read(0x14, 0, at=b.host_time + 20, resp=2)
+        b.write(0x14, 1, at=b.host_time + 30, resp=2)
+        b.write(0x104, 1, at=b.host_time + 40, resp=2)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        b.read(0x10, 0x12345679, at=b.host_time + 50)
+        m, _, _ = run_model(b)
+        self.assertEqual(len(errors(m)), 1)
+
+    def test_relock_candidate_dropped_when_its_phase_passes(self):
+        b = Bench(orbits=6)
+        b.reg("TIM_CTRL", 2)
+        for orbit in range(1, 6):
+            b.missing_pulse.add(b.event_crossing(orbit, 0))
+        for orbit in (1, 3, 4):
+            b.extra_pulse.add(b.event_crossing(orbit, 100))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.hist["RELOCKS"][-1], 1)
+        self.assertEqual(m.x[b.event_crossing(4, 100)], 0)
+        self.assertEqual(m.x[b.event_crossing(3, 100)], 100)
+
+    def test_pulse_with_first_strobe_is_ignored(self):
+        b = Bench(orbits=2)
+        b.extra_pulse.add(0)
+        m, _, _ = run_model(b)
+        self.assertEqual(m.lock, b.lock_crossing())
+
+    def test_ecr_request_carried_over_a_relock(self):
+        b = Bench(orbits=4)
+        b.reg("TIM_CTRL", 1)
+        b.reg("ECR_CTRL", 2000 | 1 << 17, index=0, at=b.cycle(b.event_crossing(1, 500), 5))
+        b.reg("ECR_CTRL", 4000 | 1 << 17, index=1, at=b.cycle(b.event_crossing(1, 510), 5))
+        k_relock = b.event_crossing(2, 1000)
+        b.extra_pulse.add(k_relock)
+        for orbit in range(3, 4):
+            b.missing_pulse.add(b.event_crossing(orbit, 0))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.x[k_relock], 0)
+        self.assertEqual([int(k) for k in np.nonzero(m.ecr[:, 0])[0]], [k_relock + 2000])
+        self.assertFalse(m.ecr[:, 1].any())
+        self.assertFalse(m.guard[:, 1].any())
+
+    def test_cut_read_back(self):
+        b = Bench(orbits=2)
+        for i, q in enumerate((0, 100, 256, 1000, 384)):
+            b.table("ITEM_PRESCALE", i, q)
+        at = b.host_time + 10
+        for i, cut in enumerate((0, 1 << 24, 1 << 24, (1 << 32) // 1000, (1 << 32) // 384)):
+            b.read(rm.TABLE_BY_NAME["ITEM_CUT"].base + 4 * i, cut, at=at + 10 * i)
+        b.read(0x600 + 4 * 5, 0, at=at + 100)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertGreaterEqual(m.cover["reads_checked"], 6)
+
+    def test_compare_and_exit_status(self):
+        b = Bench(orbits=2)
+        configure_and_swap(b, lambda b: b.simple_item(0, 0, 0, 1))
+        b.word(b.event_crossing(1, 100), 0, 1)
+        m, stim, out = run_model(b)
+        words = expected_log(m)
+        with open(out, "w") as f:
+            for cycle, value in words:
+                f.write("TW %d %0128x\n" % (cycle, value))
+        model_py = os.path.join(os.path.dirname(os.path.abspath(__file__)), "gctp_model.py")
+        good = subprocess.run([sys.executable, model_py, stim, out], capture_output=True, text=True)
+        self.assertEqual(good.returncode, 0, good.stdout)
+        cycle, value = words[b.event_crossing(1, 101) + 8 - 1]
+        words[b.event_crossing(1, 101) + 8 - 1] = (cycle, value ^ (1 << (16 * 9)))
+        with open(out, "w") as f:
+            for cycle, value in words:
+                f.write("TW %d %0128x\n" % (cycle, value))
+            f.write("garbage\n")
+        bad = subprocess.run([sys.executable, model_py, stim, out], capture_output=True, text=True)
+        self.assertEqual(bad.returncode, 1)
+        self.assertIn("port 9", bad.stdout)
+        self.assertIn("l1a 0->1", bad.stdout)
+        self.assertIn("unparsed line", bad.stdout)
+
+
+if __name__ == "__main__":
+    outcome = unittest.main(exit=False).result
+    if outcome.wasSuccessful():
+        print("TEST PASSED")
+    sys.exit(0 if outcome.wasSuccessful() else 1)

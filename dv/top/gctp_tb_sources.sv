@@ -1,0 +1,49 @@
+module gctp_tb_sources (
+    input  logic        clk,
+    output logic [31:0] busy_in,
+    output logic [95:0] cal_req_in
+);
+  import gctp_tb_pkg::*;
+
+  logic [31:0] busy_random_mask;  // busy inputs that toggle by themselves
+  int busy_rate;  // toggles per 65,536 cycles
+  logic [31:0] cal_random_mask;  // requesters that raise and drop requests by themselves
+  int cal_rate;
+
+  initial begin
+    busy_in = '0;
+    cal_req_in = '0;
+    busy_random_mask = '0;
+    cal_random_mask = '0;
+  end
+
+  task automatic set_busy(logic [31:0] value);
+    busy_in <= value;
+    $fdisplay(stim_fd, "B %0d %08h", cycle + 1, value);
+  endtask
+
+  task automatic set_cal(logic [95:0] value);
+    cal_req_in <= value;
+    $fdisplay(stim_fd, "C %0d %024h", cycle + 1, value);
+  endtask
+
+  always @(posedge clk) begin
+    logic [31:0] busy_next;
+    logic [95:0] cal_next;
+    busy_next = busy_in;
+    cal_next  = cal_req_in;
+    if (busy_random_mask != 0 && $urandom_range(65535, 0) < busy_rate) begin
+      int r;
+      r = $urandom_range(31, 0);
+      if (busy_random_mask[r]) busy_next[r] = !busy_next[r];
+    end
+    if (cal_random_mask != 0 && $urandom_range(65535, 0) < cal_rate) begin
+      int r;
+      r = $urandom_range(31, 0);
+      if (cal_random_mask[r])
+        cal_next[3*r+:3] = (cal_next[3*r+:3] != 0) ? 3'd0 : 3'($urandom_range(7, 1));
+    end
+    if (busy_next != busy_in) set_busy(busy_next);
+    if (cal_next != cal_req_in) set_cal(cal_next);
+  end
+endmodule
