@@ -456,20 +456,20 @@ is cleared. At the boundary:
 *Host hold window.* Once the crossing counter is locked, the hold window covers the local crossings
 numbered ORBIT - 4 to ORBIT - 1 and 0 to 5 of every orbit, the first six crossings after the lock
 included. Writes to shadowed registers (also ``HIST_SEL``), to tables, to ``LB_ARM`` and to ``LB_CMD``
-are held in the window, and so are table reads. An access is held when it would start inside the
-window; it is then carried out after the window. The control port looks at the window one cycle late,
-so an access can still start in phase 0 of crossing ORBIT - 4 and can still be held in phase 0 of
-crossing 6. An access that started before the window is completed normally, within two crossings, and
-always before the first bank change or shadow copy of a boundary. Other accesses are served
+are held in the window, and so are table reads. The control port checks the window in the cycle
+before it carries out an access: the cycle before ``BVALID`` rises for a register write, the cycle
+before the table access starts for a table access. A held access is carried out after the window. So
+a register write can still take effect in phase 0 of crossing ORBIT - 4, and a held one takes effect
+from phase 1 of crossing 6 on. A table access that started before the window is completed normally,
+within two crossings, and always before the first bank change or shadow copy of a boundary. Other accesses are served
 normally. Because of the window, a host access never meets a swap: an access started before the
 window lands in the bank that is shadow before the boundary, an access started after it in the bank
 that is shadow after it.
 
 *Requests near the decision.* A request, arm or release takes effect in the cycle its write response
 is given (``BVALID`` first high). The decision at phase 0 of crossing ORBIT - 3 sees every write that
-took effect before that cycle. A register write takes effect three cycles after it starts, so one that
-started before the window takes effect before the decision, and one held by the window waits for the
-next orbit's decision.
+took effect before that cycle. A write that is not held takes effect before the decision, and one held
+by the window waits for the next orbit's decision.
 
 Configuration banks
 -------------------
@@ -536,7 +536,9 @@ protection signals are not present). Address bits 1:0 are ignored.
 - Table accesses are performed in the table's host phases and answered when done, after at most two
   crossings outside the hold window. The ``ITEM_PRESCALE`` write is answered after its cut is computed.
 
-``irq`` is a level output: the OR of ``STATUS`` AND ``IRQ_MASK``.
+``irq`` is a level output: the OR of ``STATUS`` AND ``IRQ_MASK``, with no lag. An event in the same
+cycle as a write of 1 to clear its ``STATUS`` or ``ALIGN_ERRFLAGS`` bit leaves the bit set. A hardware
+clear of ``LB_ARM`` bits wins over a write in the same cycle.
 
 Register map
 ------------

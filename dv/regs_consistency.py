@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Check the C register header against the shared RTL definitions and the register map."""
-
 import re
 import sys
 from pathlib import Path

@@ -1,8 +1,7 @@
 #ifndef GCTP_REGS_H
 #define GCTP_REGS_H
 
-/* Byte offsets on the control port. Indexed registers take the base plus the stride times the
- * index, which the _N macros compute. Address bits 1:0 are ignored. */
+/* Indexed registers sit at the base plus the stride times the index, as the _N macros compute. */
 
 /* IDENTITY AND STATUS */
 #define GCTP_ID_VALUE 0x47435450u

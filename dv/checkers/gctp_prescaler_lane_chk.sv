@@ -1,4 +1,4 @@
-// Lane invariants: the xorshift state is never zero and an accumulator stays below its prescale.
+// Invariants of one prescaler lane.
 module gctp_prescaler_lane_chk #(
     parameter integer LANE = 0
 ) (
@@ -6,11 +6,11 @@ module gctp_prescaler_lane_chk #(
     input wire rst_n,
     input wire [31:0] state_reg,
     input wire decide_valid,
-    input wire tbp_rd_reg,
-    input wire mode_rd_reg,
-    input wire small_rd_reg,
-    input wire [32:0] sum_rd_reg,
-    input wire [31:0] prescale_rd_reg,
+    input wire tbp_read_reg,
+    input wire mode_read_reg,
+    input wire small_read_reg,
+    input wire [32:0] sum_read_reg,
+    input wire [31:0] prescale_read_reg,
     input wire tap
 );
 
@@ -32,12 +32,12 @@ module gctp_prescaler_lane_chk #(
 
   // The sum is the accumulator plus 256, so A < Q reads sum < Q + 256.
   a_acc_below_prescale :
-  assert property (@(posedge clk) rst_n && decide_valid && tbp_rd_reg && mode_rd_reg &&
-      !small_rd_reg |-> {1'b0, sum_rd_reg} < {2'b00, prescale_rd_reg} + 34'd256);
+  assert property (@(posedge clk) rst_n && decide_valid && tbp_read_reg && mode_read_reg &&
+      !small_read_reg |-> {1'b0, sum_read_reg} < {2'b00, prescale_read_reg} + 34'd256);
 
   a_tap_needs_tbp :
   assert property (@(posedge clk) disable iff (!rst_n) reset_seen_reg && tap |-> $past(
-      decide_valid && tbp_rd_reg
+      decide_valid && tbp_read_reg
   ));
 
 endmodule
@@ -49,10 +49,10 @@ bind gctp_prescaler_lane gctp_prescaler_lane_chk #(
     .rst_n(rst_n),
     .state_reg(state_reg),
     .decide_valid(decide_valid),
-    .tbp_rd_reg(tbp_rd_reg),
-    .mode_rd_reg(mode_rd_reg),
-    .small_rd_reg(small_rd_reg),
-    .sum_rd_reg(sum_rd_reg),
-    .prescale_rd_reg(prescale_rd_reg),
+    .tbp_read_reg(tbp_read_reg),
+    .mode_read_reg(mode_read_reg),
+    .small_read_reg(small_read_reg),
+    .sum_read_reg(sum_read_reg),
+    .prescale_read_reg(prescale_read_reg),
     .tap(tap)
 );

@@ -114,6 +114,9 @@ module gctp_regs_chk #(
         s_axil_bvalid,
         s_axil_rvalid,
         host_valid,
+        host_write,
+        host_addr,
+        host_wdata,
         irq,
         cmd_bcr_request,
         cmd_ecr_request,
@@ -258,6 +261,11 @@ module gctp_regs_chk #(
     cfg_ro_enable,
     cfg_port_partition
   };
+
+  a_shadows_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {align_shadow, gen_shadow, part_shadow, periphery_shadow, cfg_hist_sel}
+  ));
 
   // Reset values arrive in the first cycle after a reset and are not writes.
   a_shadow_outside_hold :

@@ -1,4 +1,4 @@
-// Shift-subtract unit for the random-mode cut floor(2^32 / prescale), two quotient bits a cycle.
+// Shift-subtract divider for the random-mode cut of the prescaler.
 module gctp_prescaler_divider (
     input wire clk,
     input wire rst_n,
@@ -25,8 +25,8 @@ module gctp_prescaler_divider (
 
   localparam [24:0] CUT_ALL = 25'h1000000;  // accepts every 24-bit number
 
-  // Subtraction with a parallel-prefix borrow chain: two of them in series must fit one cycle,
-  // which a ripple chain does not. Returns {no borrow, difference}.
+  // Two subtractions in series must fit one cycle, so the borrow uses a parallel-prefix chain
+  // rather than a ripple chain. Returns {no borrow, difference}.
   function automatic [TRIAL_W:0] subtract(input [TRIAL_W-1:0] minuend,
                                           input [TRIAL_W-1:0] subtrahend);
     reg [TRIAL_W-1:0] generate_bits;

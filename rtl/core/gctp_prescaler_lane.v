@@ -1,4 +1,4 @@
-// One prescaler lane: its eight items' tables, accumulators, xorshift state and accept decision.
+// One prescaler lane with the eight items it serves.
 module gctp_prescaler_lane #(
     parameter integer LANE = 0
 ) (
@@ -36,8 +36,8 @@ module gctp_prescaler_lane #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 2 * GCTP_SLOTS;
-  localparam integer ACC_W = GCTP_PS_W + 1;
-  localparam [ACC_W-1:0] ACC_STEP = 33'd256;
+  localparam integer ACCUMULATOR_W = GCTP_PS_W + 1;
+  localparam [ACCUMULATOR_W-1:0] ACCUMULATOR_STEP = 33'd256;
   localparam [31:0] STATE_RESET = GCTP_PS_SEED_STEP * (LANE + 1);
 
   localparam [1:0] KIND_PRESCALE = 2'd0;
@@ -112,80 +112,84 @@ module gctp_prescaler_lane #(
   end
 
   // ACCUMULATORS, ONE PER SLOT
-  wire [GCTP_SLOTS*ACC_W-1:0] acc_flat;
-  wire [ACC_W-1:0] acc_read;
-  wire [ACC_W-1:0] acc_next;
-  wire acc_update;
+  wire [GCTP_SLOTS*ACCUMULATOR_W-1:0] accumulator_flat;
+  wire [ACCUMULATOR_W-1:0] accumulator_read;
+  wire [ACCUMULATOR_W-1:0] accumulator_next;
+  wire accumulator_update;
 
   // READ STAGE REGISTERS
   // They load in every cycle, so the host can sample the shadow entry in a cycle without a beat.
-  reg [GCTP_PS_W-1:0] prescale_rd_reg;
-  reg [GCTP_CUT_W-1:0] cut_rd_reg;
-  reg mode_rd_reg;
-  reg zero_rd_reg;
-  reg small_rd_reg;
-  reg [GCTP_RND_W-1:0] random_rd_reg;
-  reg [ACC_W-1:0] sum_rd_reg;
-  reg tbp_rd_reg;
+  reg [GCTP_PS_W-1:0] prescale_read_reg;
+  reg [GCTP_CUT_W-1:0] cut_read_reg;
+  reg mode_read_reg;
+  reg zero_read_reg;
+  reg small_read_reg;
+  reg [GCTP_RND_W-1:0] random_read_reg;
+  reg [ACCUMULATOR_W-1:0] sum_read_reg;
+  reg tbp_read_reg;
   wire [GCTP_PS_W-1:0] prescale_read;
 
   assign prescale_read = prescale_flat[GCTP_PS_W*read_entry+:GCTP_PS_W];
-  assign acc_read = read_clear ? {ACC_W{1'b0}} : acc_flat[ACC_W*read_slot+:ACC_W];
+  assign accumulator_read =
+      read_clear ? {ACCUMULATOR_W{1'b0}} : accumulator_flat[ACCUMULATOR_W*read_slot+:ACCUMULATOR_W];
 
   always @(posedge clk) begin
-    prescale_rd_reg <= prescale_read;
-    cut_rd_reg <= cut_flat[GCTP_CUT_W*read_entry+:GCTP_CUT_W];
-    mode_rd_reg <= mode_flat[read_entry];
-    zero_rd_reg <= prescale_read == 32'd0;
-    small_rd_reg <= prescale_read[GCTP_PS_W-1:GCTP_PS_FRAC_W] == 24'd0;
-    random_rd_reg <= state_step[31:32-GCTP_RND_W];
-    sum_rd_reg <= acc_read + ACC_STEP;
-    tbp_rd_reg <= read_tbp;
+    prescale_read_reg <= prescale_read;
+    cut_read_reg <= cut_flat[GCTP_CUT_W*read_entry+:GCTP_CUT_W];
+    mode_read_reg <= mode_flat[read_entry];
+    zero_read_reg <= prescale_read == 32'd0;
+    small_read_reg <= prescale_read[GCTP_PS_W-1:GCTP_PS_FRAC_W] == 24'd0;
+    random_read_reg <= state_step[31:32-GCTP_RND_W];
+    sum_read_reg <= accumulator_read + ACCUMULATOR_STEP;
+    tbp_read_reg <= read_tbp;
   end
 
   // DECISION
-  wire acc_reached;
-  wire [GCTP_PS_FRAC_W-1:0] acc_remainder;
+  wire accumulator_reached;
+  wire [GCTP_PS_FRAC_W-1:0] accumulator_remainder;
   wire random_accept;
   wire accept;
   reg tap_reg;
 
-  assign acc_reached = sum_rd_reg >= {1'b0, prescale_rd_reg};
-  assign random_accept = {1'b0, random_rd_reg} < cut_rd_reg;
-  assign accept = !zero_rd_reg && (small_rd_reg || (mode_rd_reg ? acc_reached : random_accept));
-  assign acc_update = decide_valid && tbp_rd_reg && mode_rd_reg && !small_rd_reg;
+  assign accumulator_reached = sum_read_reg >= {1'b0, prescale_read_reg};
+  assign random_accept = {1'b0, random_read_reg} < cut_read_reg;
+  assign accept = !zero_read_reg &&
+      (small_read_reg || (mode_read_reg ? accumulator_reached : random_accept));
+  assign accumulator_update = decide_valid && tbp_read_reg && mode_read_reg && !small_read_reg;
   // The accumulator stays below its prescale, so a sum that reaches the prescale exceeds it by
   // less than 256 and only the low byte of the difference is needed. This keeps the wide
   // subtraction off the decision path.
-  assign acc_remainder = sum_rd_reg[GCTP_PS_FRAC_W-1:0] - prescale_rd_reg[GCTP_PS_FRAC_W-1:0];
-  assign acc_next = acc_reached ? {{(ACC_W - GCTP_PS_FRAC_W) {1'b0}}, acc_remainder} : sum_rd_reg;
+  assign accumulator_remainder =
+      sum_read_reg[GCTP_PS_FRAC_W-1:0] - prescale_read_reg[GCTP_PS_FRAC_W-1:0];
+  assign accumulator_next = accumulator_reached ?
+      {{(ACCUMULATOR_W - GCTP_PS_FRAC_W) {1'b0}}, accumulator_remainder} : sum_read_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tap_reg <= 1'b0;
     end else begin
-      tap_reg <= decide_valid && tbp_rd_reg && accept;
+      tap_reg <= decide_valid && tbp_read_reg && accept;
     end
   end
 
   genvar slot;
   generate
-    for (slot = 0; slot < GCTP_SLOTS; slot = slot + 1) begin : g_acc
-      reg [ACC_W-1:0] acc_reg;
+    for (slot = 0; slot < GCTP_SLOTS; slot = slot + 1) begin : g_accumulator
+      reg [ACCUMULATOR_W-1:0] accumulator_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          acc_reg <= {ACC_W{1'b0}};
+          accumulator_reg <= {ACCUMULATOR_W{1'b0}};
         end else if (decide_valid && decide_slot == slot) begin
-          if (acc_update) begin
-            acc_reg <= acc_next;
+          if (accumulator_update) begin
+            accumulator_reg <= accumulator_next;
           end else if (decide_clear) begin
-            acc_reg <= {ACC_W{1'b0}};
+            accumulator_reg <= {ACCUMULATOR_W{1'b0}};
           end
         end
       end
 
-      assign acc_flat[ACC_W*slot+:ACC_W] = acc_reg;
+      assign accumulator_flat[ACCUMULATOR_W*slot+:ACCUMULATOR_W] = accumulator_reg;
     end
   endgenerate
 
@@ -194,9 +198,9 @@ module gctp_prescaler_lane #(
 
   always @(*) begin
     case (host_kind)
-      KIND_PRESCALE: host_word_mux = prescale_rd_reg;
-      KIND_MODE: host_word_mux = {31'd0, mode_rd_reg};
-      KIND_CUT: host_word_mux = {7'd0, cut_rd_reg};
+      KIND_PRESCALE: host_word_mux = prescale_read_reg;
+      KIND_MODE: host_word_mux = {31'd0, mode_read_reg};
+      KIND_CUT: host_word_mux = {7'd0, cut_read_reg};
       default: host_word_mux = seed_reg;
     endcase
   end

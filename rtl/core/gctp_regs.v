@@ -143,24 +143,42 @@ module gctp_regs #(
 
   // ACCESS SEQUENCE
   localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_EXEC = 2'd1;
+  localparam [1:0] STATE_EXECUTE = 2'd1;
   localparam [1:0] STATE_HOST = 2'd2;
 
-  wire acc_start;
-  wire [17:0] acc_start_addr;
-  wire acc_write;
-  wire [31:0] acc_wdata;
-  wire [3:0] acc_wstrb;
-  wire acc_done;
-  wire acc_err;
-  wire [31:0] acc_rdata;
+  wire access_start;
+  wire [17:0] access_start_addr;
+  wire access_write;
+  wire [31:0] access_wdata;
+  wire [3:0] access_wstrb;
+  wire access_done;
+  wire access_error;
+  wire [31:0] access_rdata;
 
   wire sel_register;
   wire sel_table;
   wire sel_read_only;
   wire sel_held;
   wire [1:0] sel_unit;
-  wire [31:0] reg_rdata;
+  wire [31:0] register_rdata;
+  wire [5:0] shadow_index;
+  wire select_align_cfg;
+  wire select_align_mask;
+  wire select_rgen_seed;
+  wire select_rgen_thresh;
+  wire select_pgen_period;
+  wire select_pgen_start;
+  wire select_part_ctrl;
+  wire select_busy_mask;
+  wire select_deadtime;
+  wire select_bucket;
+  wire select_port_partition;
+  wire select_cal_ctrl;
+  wire select_cal_turn;
+  wire select_cal_enable;
+  wire select_ro_ctrl;
+  wire select_hist_sel;
+  wire [31:0] shadow_rdata;
 
   reg [1:0] state_reg;
   reg [17:0] addr_reg;
@@ -187,26 +205,26 @@ module gctp_regs #(
       .s_axil_rresp(s_axil_rresp),
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
-      .acc_start(acc_start),
-      .acc_start_addr(acc_start_addr),
-      .acc_write(acc_write),
-      .acc_wdata(acc_wdata),
-      .acc_wstrb(acc_wstrb),
-      .acc_done(acc_done),
-      .acc_err(acc_err),
-      .acc_rdata(acc_rdata)
+      .access_start(access_start),
+      .access_start_addr(access_start_addr),
+      .access_write(access_write),
+      .access_wdata(access_wdata),
+      .access_wstrb(access_wstrb),
+      .access_done(access_done),
+      .access_error(access_error),
+      .access_rdata(access_rdata)
   );
 
   // SEQUENCER
   // Held accesses look at host_hold in the cycle before they take effect, so one can still land
   // in the first cycle of the window. The boundary decision comes a crossing later.
-  wire exec = state_reg == STATE_EXEC;
-  wire reg_error = !sel_table && (!sel_register || (acc_write && sel_read_only));
-  wire reg_wait = sel_register && acc_write && sel_held && host_hold;
-  wire reg_done = exec && !sel_table && !reg_wait;
-  wire host_start = exec && sel_table && !host_hold;
+  wire executing = state_reg == STATE_EXECUTE;
+  wire register_error = !sel_table && (!sel_register || (access_write && sel_read_only));
+  wire register_wait = sel_register && access_write && sel_held && host_hold;
+  wire register_done = executing && !sel_table && !register_wait;
+  wire host_start = executing && sel_table && !host_hold;
   wire host_done = (state_reg == STATE_HOST) && |(host_valid_reg & host_ack);
-  wire commit = reg_done && acc_write && !reg_error;
+  wire commit = register_done && access_write && !register_error;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -215,12 +233,12 @@ module gctp_regs #(
     end else begin
       case (state_reg)
         STATE_IDLE: begin
-          if (acc_start) begin
-            state_reg <= STATE_EXEC;
+          if (access_start) begin
+            state_reg <= STATE_EXECUTE;
           end
         end
-        STATE_EXEC: begin
-          if (reg_done) begin
+        STATE_EXECUTE: begin
+          if (register_done) begin
             state_reg <= STATE_IDLE;
           end else if (host_start) begin
             state_reg <= STATE_HOST;
@@ -237,9 +255,12 @@ module gctp_regs #(
     end
   end
 
+  // The address is reset because the units decode it before they look at host_valid.
   always @(posedge clk) begin
-    if (acc_start) begin
-      addr_reg <= acc_start_addr;
+    if (!rst_n) begin
+      addr_reg <= 18'd0;
+    end else if (access_start) begin
+      addr_reg <= access_start_addr;
     end
   end
 
@@ -255,13 +276,13 @@ module gctp_regs #(
   end
 
   assign host_valid = host_valid_reg;
-  assign host_write = acc_write;
+  assign host_write = access_write;
   assign host_addr = addr_reg;
-  assign host_wdata = acc_wdata;
+  assign host_wdata = access_wdata;
 
-  assign acc_done = reg_done || host_done;
-  assign acc_err = reg_done ? reg_error : |(host_valid_reg & host_err);
-  assign acc_rdata = reg_done ? reg_rdata : host_word;
+  assign access_done = register_done || host_done;
+  assign access_error = register_done ? register_error : |(host_valid_reg & host_err);
+  assign access_rdata = register_done ? register_rdata : host_word;
 
   // REGISTER FILE
   gctp_regs_file #(
@@ -273,18 +294,36 @@ module gctp_regs #(
   ) u_file (
       .clk(clk),
       .rst_n(rst_n),
-      .load(acc_start),
-      .load_addr(acc_start_addr),
+      .load(access_start),
+      .load_addr(access_start_addr),
       .sel_register(sel_register),
       .sel_table(sel_table),
       .sel_read_only(sel_read_only),
       .sel_held(sel_held),
       .sel_unit(sel_unit),
       .commit(commit),
-      .wdata(acc_wdata),
-      .wstrb(acc_wstrb),
-      .rdata(reg_rdata),
+      .wdata(access_wdata),
+      .wstrb(access_wstrb),
+      .rdata(register_rdata),
       .irq(irq),
+      .shadow_index(shadow_index),
+      .select_align_cfg(select_align_cfg),
+      .select_align_mask(select_align_mask),
+      .select_rgen_seed(select_rgen_seed),
+      .select_rgen_thresh(select_rgen_thresh),
+      .select_pgen_period(select_pgen_period),
+      .select_pgen_start(select_pgen_start),
+      .select_part_ctrl(select_part_ctrl),
+      .select_busy_mask(select_busy_mask),
+      .select_deadtime(select_deadtime),
+      .select_bucket(select_bucket),
+      .select_port_partition(select_port_partition),
+      .select_cal_ctrl(select_cal_ctrl),
+      .select_cal_turn(select_cal_turn),
+      .select_cal_enable(select_cal_enable),
+      .select_ro_ctrl(select_ro_ctrl),
+      .select_hist_sel(select_hist_sel),
+      .shadow_rdata(shadow_rdata),
       .cfg_relock_count(cfg_relock_count),
       .cfg_bcr_crossing(cfg_bcr_crossing),
       .cfg_bcr_periodic(cfg_bcr_periodic),
@@ -301,7 +340,6 @@ module gctp_regs #(
       .cmd_lb_release(cmd_lb_release),
       .cfg_lb_arm(cfg_lb_arm),
       .lb_arm_clear(lb_arm_clear),
-      .cfg_port_partition(cfg_port_partition),
       .st_phase_locked(st_phase_locked),
       .st_xing_locked(st_xing_locked),
       .st_orbit_busy(st_orbit_busy),
@@ -328,15 +366,56 @@ module gctp_regs #(
       .ev_relock(ev_relock),
       .ev_block_closed(ev_block_closed),
       .ev_boundary_waiting(ev_boundary_waiting),
-      .cfg_align_delay(cfg_align_delay),
-      .cfg_align_tag_offset(cfg_align_tag_offset),
-      .cfg_align_error_mask(cfg_align_error_mask),
-      .cfg_align_bit_mask(cfg_align_bit_mask),
       .st_align_tag_errors(st_align_tag_errors),
       .st_align_parity_errors(st_align_parity_errors),
       .st_align_missing_words(st_align_missing_words),
       .st_align_overruns(st_align_overruns),
       .ev_align_port_error(ev_align_port_error),
+      .cfg_ondemand(cfg_ondemand),
+      .st_ro_status(st_ro_status),
+      .ev_readout_overflow(ev_readout_overflow),
+      .cfg_freq_gate(cfg_freq_gate),
+      .st_freq_count(st_freq_count),
+      .st_freq_valid(st_freq_valid),
+      .ev_freq_done(ev_freq_done),
+      .cfg_busy_mon_k(cfg_busy_mon_k),
+      .st_busy_fraction(st_busy_fraction),
+      .st_mon_status(st_mon_status)
+  );
+
+  // SHADOWED REGISTERS
+  gctp_regs_shadow #(
+      .PARTS(PARTS),
+      .IN_PORTS(IN_PORTS),
+      .TW_PORTS(TW_PORTS)
+  ) u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(commit),
+      .index(shadow_index),
+      .select_align_cfg(select_align_cfg),
+      .select_align_mask(select_align_mask),
+      .select_rgen_seed(select_rgen_seed),
+      .select_rgen_thresh(select_rgen_thresh),
+      .select_pgen_period(select_pgen_period),
+      .select_pgen_start(select_pgen_start),
+      .select_part_ctrl(select_part_ctrl),
+      .select_busy_mask(select_busy_mask),
+      .select_deadtime(select_deadtime),
+      .select_bucket(select_bucket),
+      .select_port_partition(select_port_partition),
+      .select_cal_ctrl(select_cal_ctrl),
+      .select_cal_turn(select_cal_turn),
+      .select_cal_enable(select_cal_enable),
+      .select_ro_ctrl(select_ro_ctrl),
+      .select_hist_sel(select_hist_sel),
+      .wdata(access_wdata),
+      .wstrb(access_wstrb),
+      .rdata(shadow_rdata),
+      .cfg_align_delay(cfg_align_delay),
+      .cfg_align_tag_offset(cfg_align_tag_offset),
+      .cfg_align_error_mask(cfg_align_error_mask),
+      .cfg_align_bit_mask(cfg_align_bit_mask),
       .cfg_rgen_seed(cfg_rgen_seed),
       .cfg_rgen_thresh(cfg_rgen_thresh),
       .cfg_pgen_period(cfg_pgen_period),
@@ -349,7 +428,6 @@ module gctp_regs #(
       .cfg_deadtime(cfg_deadtime),
       .cfg_bucket_limit(cfg_bucket_limit),
       .cfg_bucket_window(cfg_bucket_window),
-      .cfg_ondemand(cfg_ondemand),
       .cfg_cal_group(cfg_cal_group),
       .cfg_cal_enable(cfg_cal_enable),
       .cfg_cal_modulus(cfg_cal_modulus),
@@ -357,16 +435,8 @@ module gctp_regs #(
       .cfg_cal_requesters(cfg_cal_requesters),
       .cfg_ro_window(cfg_ro_window),
       .cfg_ro_enable(cfg_ro_enable),
-      .st_ro_status(st_ro_status),
-      .ev_readout_overflow(ev_readout_overflow),
-      .cfg_freq_gate(cfg_freq_gate),
-      .st_freq_count(st_freq_count),
-      .st_freq_valid(st_freq_valid),
-      .ev_freq_done(ev_freq_done),
-      .cfg_busy_mon_k(cfg_busy_mon_k),
-      .st_busy_fraction(st_busy_fraction),
       .cfg_hist_sel(cfg_hist_sel),
-      .st_mon_status(st_mon_status)
+      .cfg_port_partition(cfg_port_partition)
   );
 
 endmodule

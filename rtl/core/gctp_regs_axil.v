@@ -27,14 +27,14 @@ module gctp_regs_axil (
     input wire s_axil_rready,
 
     // ACCESS TO THE REGISTER BLOCK
-    output wire acc_start,
-    output wire [17:0] acc_start_addr,
-    output wire acc_write,
-    output wire [31:0] acc_wdata,
-    output wire [3:0] acc_wstrb,
-    input wire acc_done,
-    input wire acc_err,
-    input wire [31:0] acc_rdata
+    output wire access_start,
+    output wire [17:0] access_start_addr,
+    output wire access_write,
+    output wire [31:0] access_wdata,
+    output wire [3:0] access_wstrb,
+    input wire access_done,
+    input wire access_error,
+    input wire [31:0] access_rdata
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -50,17 +50,17 @@ module gctp_regs_axil (
   reg [17:0] ar_addr_reg;
 
   // ARBITRATION
-  reg wr_wait_reg;  // address and data in, not started
-  reg rd_wait_reg;
-  reg rd_first_reg;  // waiting read arrived before the write was complete
+  reg write_wait_reg;  // address and data in, not started
+  reg read_wait_reg;
+  reg read_first_reg;  // waiting read arrived before the write was complete
   reg busy_reg;
   reg write_reg;
 
   // RESPONSES
   reg b_valid_reg;
-  reg b_err_reg;
+  reg b_error_reg;
   reg r_valid_reg;
-  reg r_err_reg;
+  reg r_error_reg;
   reg [31:0] r_data_reg;
 
   wire aw_take = s_axil_awvalid && s_axil_awready;
@@ -70,11 +70,11 @@ module gctp_regs_axil (
   wire r_take = r_valid_reg && s_axil_rready;
 
   // A write arrives when the later of its address and data is taken.
-  wire wr_arrive = (aw_take || aw_full_reg) && (w_take || w_full_reg) && (aw_take || w_take);
+  wire write_arrive = (aw_take || aw_full_reg) && (w_take || w_full_reg) && (aw_take || w_take);
 
   // Ties go to the write, so a read of the same address sees the new value.
-  wire pick_write = !busy_reg && wr_wait_reg && (!rd_wait_reg || !rd_first_reg);
-  wire pick_read = !busy_reg && rd_wait_reg && !pick_write;
+  wire pick_write = !busy_reg && write_wait_reg && (!read_wait_reg || !read_first_reg);
+  wire pick_read = !busy_reg && read_wait_reg && !pick_write;
 
   assign s_axil_awready = rst_n && !aw_full_reg;
   assign s_axil_wready  = rst_n && !w_full_reg;
@@ -108,12 +108,20 @@ module gctp_regs_axil (
     end
   end
 
+  // Write data is reset because it is seen on the host table bus.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_data_reg <= 32'd0;
+    end else if (w_take) begin
+      w_data_reg <= s_axil_wdata;
+    end
+  end
+
   always @(posedge clk) begin
     if (aw_take) begin
       aw_addr_reg <= s_axil_awaddr[19:2];
     end
     if (w_take) begin
-      w_data_reg <= s_axil_wdata;
       w_strb_reg <= s_axil_wstrb;
     end
     if (ar_take) begin
@@ -124,60 +132,60 @@ module gctp_regs_axil (
   // ARBITRATION
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_wait_reg  <= 1'b0;
-      rd_wait_reg  <= 1'b0;
-      rd_first_reg <= 1'b0;
-      busy_reg     <= 1'b0;
-      write_reg    <= 1'b0;
+      write_wait_reg <= 1'b0;
+      read_wait_reg  <= 1'b0;
+      read_first_reg <= 1'b0;
+      busy_reg       <= 1'b0;
+      write_reg      <= 1'b0;
     end else begin
-      if (wr_arrive) begin
-        wr_wait_reg <= 1'b1;
+      if (write_arrive) begin
+        write_wait_reg <= 1'b1;
       end else if (pick_write) begin
-        wr_wait_reg <= 1'b0;
+        write_wait_reg <= 1'b0;
       end
 
       if (ar_take) begin
-        rd_wait_reg  <= 1'b1;
-        rd_first_reg <= !(wr_wait_reg || wr_arrive);
+        read_wait_reg  <= 1'b1;
+        read_first_reg <= !(write_wait_reg || write_arrive);
       end else if (pick_read) begin
-        rd_wait_reg <= 1'b0;
+        read_wait_reg <= 1'b0;
       end
 
       if (pick_write || pick_read) begin
         busy_reg  <= 1'b1;
         write_reg <= pick_write;
-      end else if (acc_done) begin
+      end else if (access_done) begin
         busy_reg <= 1'b0;
       end
     end
   end
 
-  assign acc_start = pick_write || pick_read;
-  assign acc_start_addr = pick_write ? aw_addr_reg : ar_addr_reg;
-  assign acc_write = write_reg;
-  assign acc_wdata = w_data_reg;
-  assign acc_wstrb = w_strb_reg;
+  assign access_start = pick_write || pick_read;
+  assign access_start_addr = pick_write ? aw_addr_reg : ar_addr_reg;
+  assign access_write = write_reg;
+  assign access_wdata = w_data_reg;
+  assign access_wstrb = w_strb_reg;
 
   // RESPONSES
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
-      b_err_reg   <= 1'b0;
+      b_error_reg <= 1'b0;
       r_valid_reg <= 1'b0;
-      r_err_reg   <= 1'b0;
+      r_error_reg <= 1'b0;
       r_data_reg  <= 32'd0;
     end else begin
-      if (acc_done && write_reg) begin
+      if (access_done && write_reg) begin
         b_valid_reg <= 1'b1;
-        b_err_reg   <= acc_err;
+        b_error_reg <= access_error;
       end else if (b_take) begin
         b_valid_reg <= 1'b0;
       end
 
-      if (acc_done && !write_reg) begin
+      if (access_done && !write_reg) begin
         r_valid_reg <= 1'b1;
-        r_err_reg   <= acc_err;
-        r_data_reg  <= acc_err ? 32'd0 : acc_rdata;
+        r_error_reg <= access_error;
+        r_data_reg  <= access_error ? 32'd0 : access_rdata;
       end else if (r_take) begin
         r_valid_reg <= 1'b0;
       end
@@ -186,9 +194,9 @@ module gctp_regs_axil (
 
   // Responses are masked in the first cycle of a reset, before the flops clear.
   assign s_axil_bvalid = b_valid_reg && rst_n;
-  assign s_axil_bresp  = b_err_reg ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_bresp  = b_error_reg ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rvalid = r_valid_reg && rst_n;
-  assign s_axil_rresp  = r_err_reg ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_rresp  = r_error_reg ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rdata  = r_data_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Register decode, storage and read multiplexer of the control port.
+// Address decode, immediate registers and read multiplexer of the control port.
 module gctp_regs_file #(
     parameter integer ITEMS = 1024,
     parameter integer PARTS = 4,
@@ -23,6 +23,26 @@ module gctp_regs_file #(
     output wire [31:0] rdata,
     output wire irq,
 
+    // SHADOWED REGISTERS
+    output wire [5:0] shadow_index,
+    output wire select_align_cfg,
+    output wire select_align_mask,
+    output wire select_rgen_seed,
+    output wire select_rgen_thresh,
+    output wire select_pgen_period,
+    output wire select_pgen_start,
+    output wire select_part_ctrl,
+    output wire select_busy_mask,
+    output wire select_deadtime,
+    output wire select_bucket,
+    output wire select_port_partition,
+    output wire select_cal_ctrl,
+    output wire select_cal_turn,
+    output wire select_cal_enable,
+    output wire select_ro_ctrl,
+    output wire select_hist_sel,
+    input wire [31:0] shadow_rdata,
+
     // TIMING GENERATOR
     output wire [3:0] cfg_relock_count,
     output wire [11:0] cfg_bcr_crossing,
@@ -40,7 +60,6 @@ module gctp_regs_file #(
     output wire cmd_lb_release,
     output wire [6:0] cfg_lb_arm,
     input wire [6:0] lb_arm_clear,
-    output wire [2*TW_PORTS-1:0] cfg_port_partition,
     input wire st_phase_locked,
     input wire st_xing_locked,
     input wire st_orbit_busy,
@@ -69,41 +88,16 @@ module gctp_regs_file #(
     input wire ev_boundary_waiting,
 
     // ALIGNER
-    output wire [6*IN_PORTS-1:0] cfg_align_delay,
-    output wire [12*IN_PORTS-1:0] cfg_align_tag_offset,
-    output wire [IN_PORTS-1:0] cfg_align_error_mask,
-    output wire [32*IN_PORTS-1:0] cfg_align_bit_mask,
     input wire [16*IN_PORTS-1:0] st_align_tag_errors,
     input wire [16*IN_PORTS-1:0] st_align_parity_errors,
     input wire [16*IN_PORTS-1:0] st_align_missing_words,
     input wire [16*IN_PORTS-1:0] st_align_overruns,
     input wire [IN_PORTS-1:0] ev_align_port_error,
 
-    // GENERATORS
-    output wire [4*32-1:0] cfg_rgen_seed,
-    output wire [4*24-1:0] cfg_rgen_thresh,
-    output wire [2*16-1:0] cfg_pgen_period,
-    output wire [2*12-1:0] cfg_pgen_start,
-
     // VETO
-    output wire [PARTS-1:0] cfg_readout_busy_en,
-    output wire [PARTS-1:0] cfg_orbit_busy_en,
-    output wire [PARTS-1:0] cfg_ecr_guard_en,
-    output wire [4*PARTS-1:0] cfg_bucket_mask,
-    output wire [TW_PORTS*PARTS-1:0] cfg_busy_mask,
-    output wire [16*PARTS-1:0] cfg_deadtime,
-    output wire [24*PARTS-1:0] cfg_bucket_limit,
-    output wire [64*PARTS-1:0] cfg_bucket_window,
     output wire [PARTS-1:0] cfg_ondemand,
 
-    // CALIBRATION, READOUT, MONITORS, HISTOGRAMS
-    output wire [3:0] cfg_cal_group,
-    output wire cfg_cal_enable,
-    output wire [15:0] cfg_cal_modulus,
-    output wire [15:0] cfg_cal_turn,
-    output wire [TW_PORTS-1:0] cfg_cal_requesters,
-    output wire [1:0] cfg_ro_window,
-    output wire [3:0] cfg_ro_enable,
+    // READOUT AND MONITORS
     input wire [31:0] st_ro_status,
     input wire ev_readout_overflow,
     output wire [23:0] cfg_freq_gate,
@@ -112,7 +106,6 @@ module gctp_regs_file #(
     input wire ev_freq_done,
     output wire [4:0] cfg_busy_mon_k,
     input wire [32*TW_PORTS-1:0] st_busy_fraction,
-    output wire [48*32-1:0] cfg_hist_sel,
     input wire [31:0] st_mon_status
 );
 
@@ -184,14 +177,14 @@ module gctp_regs_file #(
 
   // BUILD SIZES
   localparam integer HIST_CHANNELS = 48;
-  localparam integer PP_WORDS = (TW_PORTS + 15) / 16;  // PORT_PARTITION words
-  localparam integer IDX_W = 6;
+  localparam integer PARTITION_WORDS = (TW_PORTS + 15) / 16;  // PORT_PARTITION words
+  localparam integer INDEX_W = 6;
   localparam [31:0] ITEMS_WORD = ITEMS;
   localparam [31:0] PARTS_WORD = PARTS;
   localparam [31:0] IN_PORTS_WORD = IN_PORTS;
   localparam [31:0] TW_PORTS_WORD = TW_PORTS;
-  localparam [31:0] PP_WORDS_WORD = PP_WORDS;
-  localparam [31:0] HIST_WORD = HIST_CHANNELS;
+  localparam [31:0] PARTITION_WORDS_WORD = PARTITION_WORDS;
+  localparam [31:0] HIST_CHANNELS_WORD = HIST_CHANNELS;
   localparam [11:0] BUILD_ITEMS = ITEMS_WORD[11:0];
   localparam [3:0] BUILD_PARTS = PARTS_WORD[3:0];
   localparam [5:0] BUILD_TW_PORTS = TW_PORTS_WORD[5:0];
@@ -202,7 +195,6 @@ module gctp_regs_file #(
   };
 
   // FIELD MASKS
-  localparam [31:0] HIST_SEL_MASK = 32'h007F_3FF7;
   localparam [31:0] RO_STATUS_MASK = 32'h0001_7F1F;
   localparam [31:0] MON_STATUS_MASK = 32'h0000_003F;
 
@@ -213,185 +205,185 @@ module gctp_regs_file #(
   wire in_registers = (addr[19:12] == 8'h00);
   wire [3:0] ecr_slot = addr[7:4] - GCTP_REG_ECR_CTRL[7:4];
 
-  reg [1:0] dec_kind;
-  reg [5:0] dec_reg;
-  reg [IDX_W-1:0] dec_index;
-  reg [1:0] dec_unit;
+  reg [1:0] decode_kind;
+  reg [5:0] decode_number;
+  reg [INDEX_W-1:0] decode_index;
+  reg [1:0] decode_unit;
 
   always @* begin
-    dec_kind  = KIND_NONE;
-    dec_reg   = R_ID;
-    dec_index = {IDX_W{1'b0}};
-    dec_unit  = GCTP_HOST_MATRIX[1:0];
+    decode_kind   = KIND_NONE;
+    decode_number = R_ID;
+    decode_index  = {INDEX_W{1'b0}};
+    decode_unit   = GCTP_HOST_MATRIX[1:0];
 
     // TABLES
     if (addr[19:16] == GCTP_TAB_TERM_SELECT[19:16] || addr[19:16] == GCTP_TAB_TERM_TABLE[19:16] ||
         addr[19:13] == GCTP_TAB_ITEM_TERMS[19:13]) begin
-      dec_kind = KIND_TABLE;
-      dec_unit = GCTP_HOST_MATRIX[1:0];
+      decode_kind = KIND_TABLE;
+      decode_unit = GCTP_HOST_MATRIX[1:0];
     end
     if (addr[19:12] == GCTP_TAB_ITEM_BGMASK[19:12] ||
         addr[19:16] == GCTP_TAB_BUNCH_GROUP[19:16]) begin
-      dec_kind = KIND_TABLE;
-      dec_unit = GCTP_HOST_BGRP[1:0];
+      decode_kind = KIND_TABLE;
+      decode_unit = GCTP_HOST_BGRP[1:0];
     end
     if (addr[19:12] == GCTP_TAB_ITEM_OUTPUT[19:12]) begin
-      dec_kind = KIND_TABLE;
-      dec_unit = GCTP_HOST_VETO[1:0];
+      decode_kind = KIND_TABLE;
+      decode_unit = GCTP_HOST_VETO[1:0];
     end
     if (addr[19:12] == GCTP_TAB_ITEM_PRESCALE[19:12] ||
         addr[19:12] == GCTP_TAB_ITEM_PSMODE[19:12] ||
         addr[19:12] == GCTP_TAB_ITEM_CUT[19:12] ||
         (in_registers && addr[11:9] == GCTP_REG_PS_SEED[11:9])) begin
-      dec_kind = KIND_TABLE;
-      dec_unit = GCTP_HOST_PRESCALE[1:0];
+      decode_kind = KIND_TABLE;
+      decode_unit = GCTP_HOST_PRESCALE[1:0];
     end
 
     // REGISTERS
     if (in_registers) begin
       case (addr_page)
         4'h0: begin
-          dec_kind = KIND_REG;
+          decode_kind = KIND_REG;
           case (addr_low)
-            GCTP_REG_ID[7:0]: dec_reg = R_ID;
-            GCTP_REG_BUILD[7:0]: dec_reg = R_BUILD;
-            GCTP_REG_STATUS[7:0]: dec_reg = R_STATUS;
-            GCTP_REG_IRQ_MASK[7:0]: dec_reg = R_IRQ_MASK;
-            GCTP_REG_SCRATCH[7:0]: dec_reg = R_SCRATCH;
-            default: dec_kind = KIND_NONE;
+            GCTP_REG_ID[7:0]: decode_number = R_ID;
+            GCTP_REG_BUILD[7:0]: decode_number = R_BUILD;
+            GCTP_REG_STATUS[7:0]: decode_number = R_STATUS;
+            GCTP_REG_IRQ_MASK[7:0]: decode_number = R_IRQ_MASK;
+            GCTP_REG_SCRATCH[7:0]: decode_number = R_SCRATCH;
+            default: decode_kind = KIND_NONE;
           endcase
         end
 
         4'h1: begin
-          dec_kind = KIND_REG;
+          decode_kind = KIND_REG;
           if (addr_low[7:4] >= GCTP_REG_ECR_CTRL[7:4] && {1'b0, ecr_slot} < PARTS_WORD[4:0]) begin
-            dec_index = {2'd0, ecr_slot};
+            decode_index = {2'd0, ecr_slot};
             case (addr_low[3:0])
-              GCTP_REG_ECR_CTRL[3:0]: dec_reg = R_ECR_CTRL;
-              GCTP_REG_ECR_PERIOD[3:0]: dec_reg = R_ECR_PERIOD;
-              GCTP_REG_ECR_GUARD[3:0]: dec_reg = R_ECR_GUARD;
-              default: dec_reg = R_L1ID;
+              GCTP_REG_ECR_CTRL[3:0]: decode_number = R_ECR_CTRL;
+              GCTP_REG_ECR_PERIOD[3:0]: decode_number = R_ECR_PERIOD;
+              GCTP_REG_ECR_GUARD[3:0]: decode_number = R_ECR_GUARD;
+              default: decode_number = R_L1ID;
             endcase
           end else begin
             case (addr_low)
-              GCTP_REG_TIM_CTRL[7:0]: dec_reg = R_TIM_CTRL;
-              GCTP_REG_TIM_STATUS[7:0]: dec_reg = R_TIM_STATUS;
-              GCTP_REG_ORBIT_NUMBER[7:0]: dec_reg = R_ORBIT_NUMBER;
-              GCTP_REG_PHASE_ERRORS[7:0]: dec_reg = R_PHASE_ERRORS;
-              GCTP_REG_EARLY_ORBITS[7:0]: dec_reg = R_EARLY_ORBITS;
-              GCTP_REG_MISSING_ORBITS[7:0]: dec_reg = R_MISSING_ORBITS;
-              GCTP_REG_RELOCKS[7:0]: dec_reg = R_RELOCKS;
-              GCTP_REG_CROSSING[7:0]: dec_reg = R_CROSSING;
-              GCTP_REG_BCR_CTRL[7:0]: dec_reg = R_BCR_CTRL;
-              GCTP_REG_LB_CTRL[7:0]: dec_reg = R_LB_CTRL;
-              GCTP_REG_LB_ORBITS[7:0]: dec_reg = R_LB_ORBITS;
-              GCTP_REG_LB_CMD[7:0]: dec_reg = R_LB_CMD;
-              GCTP_REG_LB_ARM[7:0]: dec_reg = R_LB_ARM;
-              GCTP_REG_LB_STATUS[7:0]: dec_reg = R_LB_STATUS;
-              GCTP_REG_LB_NUMBER[7:0]: dec_reg = R_LB_NUMBER;
-              GCTP_REG_LB_CLOSED_NUMBER[7:0]: dec_reg = R_LB_CLOSED_NUMBER;
-              GCTP_REG_LB_CLOSED_FIRST_ORBIT[7:0]: dec_reg = R_LB_CLOSED_FIRST_ORBIT;
-              GCTP_REG_LB_CLOSED_ORBITS[7:0]: dec_reg = R_LB_CLOSED_ORBITS;
-              default: dec_kind = KIND_NONE;
+              GCTP_REG_TIM_CTRL[7:0]: decode_number = R_TIM_CTRL;
+              GCTP_REG_TIM_STATUS[7:0]: decode_number = R_TIM_STATUS;
+              GCTP_REG_ORBIT_NUMBER[7:0]: decode_number = R_ORBIT_NUMBER;
+              GCTP_REG_PHASE_ERRORS[7:0]: decode_number = R_PHASE_ERRORS;
+              GCTP_REG_EARLY_ORBITS[7:0]: decode_number = R_EARLY_ORBITS;
+              GCTP_REG_MISSING_ORBITS[7:0]: decode_number = R_MISSING_ORBITS;
+              GCTP_REG_RELOCKS[7:0]: decode_number = R_RELOCKS;
+              GCTP_REG_CROSSING[7:0]: decode_number = R_CROSSING;
+              GCTP_REG_BCR_CTRL[7:0]: decode_number = R_BCR_CTRL;
+              GCTP_REG_LB_CTRL[7:0]: decode_number = R_LB_CTRL;
+              GCTP_REG_LB_ORBITS[7:0]: decode_number = R_LB_ORBITS;
+              GCTP_REG_LB_CMD[7:0]: decode_number = R_LB_CMD;
+              GCTP_REG_LB_ARM[7:0]: decode_number = R_LB_ARM;
+              GCTP_REG_LB_STATUS[7:0]: decode_number = R_LB_STATUS;
+              GCTP_REG_LB_NUMBER[7:0]: decode_number = R_LB_NUMBER;
+              GCTP_REG_LB_CLOSED_NUMBER[7:0]: decode_number = R_LB_CLOSED_NUMBER;
+              GCTP_REG_LB_CLOSED_FIRST_ORBIT[7:0]: decode_number = R_LB_CLOSED_FIRST_ORBIT;
+              GCTP_REG_LB_CLOSED_ORBITS[7:0]: decode_number = R_LB_CLOSED_ORBITS;
+              default: decode_kind = KIND_NONE;
             endcase
           end
         end
 
         4'h2: begin
           if (addr_low == GCTP_REG_ALIGN_ERRFLAGS[7:0]) begin
-            dec_kind = KIND_REG;
-            dec_reg  = R_ALIGN_ERRFLAGS;
+            decode_kind   = KIND_REG;
+            decode_number = R_ALIGN_ERRFLAGS;
           end else if ({1'b0, addr_low[7:4]} < IN_PORTS_WORD[4:0]) begin
-            dec_kind  = KIND_REG;
-            dec_index = {2'd0, addr_low[7:4]};
+            decode_kind  = KIND_REG;
+            decode_index = {2'd0, addr_low[7:4]};
             case (addr_low[3:0])
-              GCTP_REG_ALIGN_CFG[3:0]: dec_reg = R_ALIGN_CFG;
-              GCTP_REG_ALIGN_MASK[3:0]: dec_reg = R_ALIGN_MASK;
-              GCTP_REG_ALIGN_ERRORS0[3:0]: dec_reg = R_ALIGN_ERRORS0;
-              default: dec_reg = R_ALIGN_ERRORS1;
+              GCTP_REG_ALIGN_CFG[3:0]: decode_number = R_ALIGN_CFG;
+              GCTP_REG_ALIGN_MASK[3:0]: decode_number = R_ALIGN_MASK;
+              GCTP_REG_ALIGN_ERRORS0[3:0]: decode_number = R_ALIGN_ERRORS0;
+              default: decode_number = R_ALIGN_ERRORS1;
             endcase
           end
         end
 
         4'h3: begin
           if (addr_low[7:5] == GCTP_REG_RGEN_SEED[7:5]) begin
-            dec_kind  = KIND_REG;
-            dec_index = {4'd0, addr_low[4:3]};
-            dec_reg   = addr_low[2] ? R_RGEN_THRESH : R_RGEN_SEED;
+            decode_kind   = KIND_REG;
+            decode_index  = {4'd0, addr_low[4:3]};
+            decode_number = addr_low[2] ? R_RGEN_THRESH : R_RGEN_SEED;
           end else if (addr_low[7:4] == GCTP_REG_PGEN_PERIOD[7:4]) begin
-            dec_kind  = KIND_REG;
-            dec_index = {5'd0, addr_low[3]};
-            dec_reg   = addr_low[2] ? R_PGEN_START : R_PGEN_PERIOD;
+            decode_kind   = KIND_REG;
+            decode_index  = {5'd0, addr_low[3]};
+            decode_number = addr_low[2] ? R_PGEN_START : R_PGEN_PERIOD;
           end
         end
 
         4'h4: begin
           if ({1'b0, addr_low[7:6]} < PARTS_WORD[2:0] && addr_low[5] == 1'b0) begin
-            dec_kind = KIND_REG;
+            decode_kind = KIND_REG;
             if (addr_low[4]) begin
-              dec_reg   = R_PART_BUCKET;
-              dec_index = {2'd0, addr_low[7:6], addr_low[3:2]};
+              decode_number = R_PART_BUCKET;
+              decode_index  = {2'd0, addr_low[7:6], addr_low[3:2]};
             end else begin
-              dec_index = {4'd0, addr_low[7:6]};
+              decode_index = {4'd0, addr_low[7:6]};
               case (addr_low[3:0])
-                GCTP_REG_PART_CTRL[3:0]: dec_reg = R_PART_CTRL;
-                GCTP_REG_PART_BUSY_MASK[3:0]: dec_reg = R_PART_BUSY_MASK;
-                GCTP_REG_PART_DEADTIME[3:0]: dec_reg = R_PART_DEADTIME;
-                default: dec_reg = R_PART_ONDEMAND;
+                GCTP_REG_PART_CTRL[3:0]: decode_number = R_PART_CTRL;
+                GCTP_REG_PART_BUSY_MASK[3:0]: decode_number = R_PART_BUSY_MASK;
+                GCTP_REG_PART_DEADTIME[3:0]: decode_number = R_PART_DEADTIME;
+                default: decode_number = R_PART_ONDEMAND;
               endcase
             end
           end
         end
 
         4'h5: begin
-          if ({1'b0, addr_low[7:2]} < PP_WORDS_WORD[6:0]) begin
-            dec_kind  = KIND_REG;
-            dec_reg   = R_PORT_PARTITION;
-            dec_index = addr_low[7:2];
+          if ({1'b0, addr_low[7:2]} < PARTITION_WORDS_WORD[6:0]) begin
+            decode_kind   = KIND_REG;
+            decode_number = R_PORT_PARTITION;
+            decode_index  = addr_low[7:2];
           end
         end
 
         4'h8: begin
-          dec_kind = KIND_REG;
+          decode_kind = KIND_REG;
           case (addr_low)
-            GCTP_REG_CAL_CTRL[7:0]: dec_reg = R_CAL_CTRL;
-            GCTP_REG_CAL_TURN[7:0]: dec_reg = R_CAL_TURN;
-            GCTP_REG_CAL_ENABLE[7:0]: dec_reg = R_CAL_ENABLE;
-            GCTP_REG_RO_CTRL[7:0]: dec_reg = R_RO_CTRL;
-            GCTP_REG_RO_STATUS[7:0]: dec_reg = R_RO_STATUS;
-            default: dec_kind = KIND_NONE;
+            GCTP_REG_CAL_CTRL[7:0]: decode_number = R_CAL_CTRL;
+            GCTP_REG_CAL_TURN[7:0]: decode_number = R_CAL_TURN;
+            GCTP_REG_CAL_ENABLE[7:0]: decode_number = R_CAL_ENABLE;
+            GCTP_REG_RO_CTRL[7:0]: decode_number = R_RO_CTRL;
+            GCTP_REG_RO_STATUS[7:0]: decode_number = R_RO_STATUS;
+            default: decode_kind = KIND_NONE;
           endcase
         end
 
         4'h9: begin
           if (addr_low[7] && {1'b0, addr_low[6:2]} < TW_PORTS_WORD[5:0]) begin
-            dec_kind  = KIND_REG;
-            dec_reg   = R_BUSY_FRACTION;
-            dec_index = {1'b0, addr_low[6:2]};
+            decode_kind   = KIND_REG;
+            decode_number = R_BUSY_FRACTION;
+            decode_index  = {1'b0, addr_low[6:2]};
           end else begin
-            dec_kind = KIND_REG;
+            decode_kind = KIND_REG;
             case (addr_low)
-              GCTP_REG_FREQ_GATE[7:0]: dec_reg = R_FREQ_GATE;
-              GCTP_REG_FREQ_COUNT[7:0]: dec_reg = R_FREQ_COUNT;
-              GCTP_REG_FREQ_STATUS[7:0]: dec_reg = R_FREQ_STATUS;
-              GCTP_REG_BUSY_MON_CTRL[7:0]: dec_reg = R_BUSY_MON_CTRL;
-              default: dec_kind = KIND_NONE;
+              GCTP_REG_FREQ_GATE[7:0]: decode_number = R_FREQ_GATE;
+              GCTP_REG_FREQ_COUNT[7:0]: decode_number = R_FREQ_COUNT;
+              GCTP_REG_FREQ_STATUS[7:0]: decode_number = R_FREQ_STATUS;
+              GCTP_REG_BUSY_MON_CTRL[7:0]: decode_number = R_BUSY_MON_CTRL;
+              default: decode_kind = KIND_NONE;
             endcase
           end
         end
 
         4'hA: begin
-          if ({1'b0, addr_low[7:2]} < HIST_WORD[6:0]) begin
-            dec_kind  = KIND_REG;
-            dec_reg   = R_HIST_SEL;
-            dec_index = addr_low[7:2];
+          if ({1'b0, addr_low[7:2]} < HIST_CHANNELS_WORD[6:0]) begin
+            decode_kind   = KIND_REG;
+            decode_number = R_HIST_SEL;
+            decode_index  = addr_low[7:2];
           end
         end
 
         4'hB: begin
           if (addr_low == GCTP_REG_MON_STATUS[7:0]) begin
-            dec_kind = KIND_REG;
-            dec_reg  = R_MON_STATUS;
+            decode_kind   = KIND_REG;
+            decode_number = R_MON_STATUS;
           end
         end
 
@@ -402,35 +394,35 @@ module gctp_regs_file #(
   end
 
   // Read-only registers answer a write with an error.
-  reg dec_read_only;
+  reg decode_read_only;
   always @* begin
-    case (dec_reg)
+    case (decode_number)
       R_ID, R_BUILD, R_TIM_STATUS, R_ORBIT_NUMBER, R_PHASE_ERRORS, R_EARLY_ORBITS,
       R_MISSING_ORBITS, R_RELOCKS, R_CROSSING, R_L1ID, R_LB_STATUS, R_LB_NUMBER,
       R_LB_CLOSED_NUMBER, R_LB_CLOSED_FIRST_ORBIT, R_LB_CLOSED_ORBITS, R_ALIGN_ERRORS0,
       R_ALIGN_ERRORS1, R_RO_STATUS, R_FREQ_COUNT, R_FREQ_STATUS, R_BUSY_FRACTION,
       R_MON_STATUS:
-      dec_read_only = 1'b1;
-      default: dec_read_only = 1'b0;
+      decode_read_only = 1'b1;
+      default: decode_read_only = 1'b0;
     endcase
   end
 
   // Shadowed registers, HIST_SEL, LB_ARM and LB_CMD wait out the host hold window.
-  reg dec_held;
+  reg decode_held;
   always @* begin
-    case (dec_reg)
+    case (decode_number)
       R_ALIGN_CFG, R_ALIGN_MASK, R_RGEN_SEED, R_RGEN_THRESH, R_PGEN_PERIOD, R_PGEN_START,
       R_PART_CTRL, R_PART_BUSY_MASK, R_PART_DEADTIME, R_PART_BUCKET, R_PORT_PARTITION,
       R_CAL_CTRL, R_CAL_TURN, R_CAL_ENABLE, R_RO_CTRL, R_HIST_SEL, R_LB_ARM, R_LB_CMD:
-      dec_held = 1'b1;
-      default: dec_held = 1'b0;
+      decode_held = 1'b1;
+      default: decode_held = 1'b0;
     endcase
   end
 
   // SELECTED ACCESS
   reg [1:0] sel_kind_reg;
-  reg [5:0] sel_reg_reg;
-  reg [IDX_W-1:0] sel_index_reg;
+  reg [5:0] sel_number_reg;
+  reg [INDEX_W-1:0] sel_index_reg;
   reg [1:0] sel_unit_reg;
   reg sel_read_only_reg;
   reg sel_held_reg;
@@ -438,18 +430,18 @@ module gctp_regs_file #(
   always @(posedge clk) begin
     if (!rst_n) begin
       sel_kind_reg      <= KIND_NONE;
-      sel_reg_reg       <= R_ID;
-      sel_index_reg     <= {IDX_W{1'b0}};
+      sel_number_reg    <= R_ID;
+      sel_index_reg     <= {INDEX_W{1'b0}};
       sel_unit_reg      <= 2'd0;
       sel_read_only_reg <= 1'b0;
       sel_held_reg      <= 1'b0;
     end else if (load) begin
-      sel_kind_reg      <= dec_kind;
-      sel_reg_reg       <= dec_reg;
-      sel_index_reg     <= dec_index;
-      sel_unit_reg      <= dec_unit;
-      sel_read_only_reg <= (dec_kind == KIND_REG) && dec_read_only;
-      sel_held_reg      <= (dec_kind == KIND_REG) && dec_held;
+      sel_kind_reg      <= decode_kind;
+      sel_number_reg    <= decode_number;
+      sel_index_reg     <= decode_index;
+      sel_unit_reg      <= decode_unit;
+      sel_read_only_reg <= (decode_kind == KIND_REG) && decode_read_only;
+      sel_held_reg      <= (decode_kind == KIND_REG) && decode_held;
     end
   end
 
@@ -474,35 +466,10 @@ module gctp_regs_file #(
   reg lb_auto_reg;
   reg [23:0] lb_orbits_reg;
   reg [6:0] lb_arm_reg;
-  reg [6*IN_PORTS-1:0] align_delay_reg;
-  reg [12*IN_PORTS-1:0] align_tag_offset_reg;
-  reg [IN_PORTS-1:0] align_error_mask_reg;
-  reg [32*IN_PORTS-1:0] align_bit_mask_reg;
   reg [IN_PORTS-1:0] align_errflags_reg;
-  reg [4*32-1:0] rgen_seed_reg;
-  reg [4*24-1:0] rgen_thresh_reg;
-  reg [2*16-1:0] pgen_period_reg;
-  reg [2*12-1:0] pgen_start_reg;
-  reg [PARTS-1:0] readout_busy_en_reg;
-  reg [PARTS-1:0] orbit_busy_en_reg;
-  reg [PARTS-1:0] ecr_guard_en_reg;
-  reg [4*PARTS-1:0] bucket_mask_reg;
-  reg [TW_PORTS*PARTS-1:0] busy_mask_reg;
-  reg [16*PARTS-1:0] deadtime_reg;
   reg [PARTS-1:0] ondemand_reg;
-  reg [24*PARTS-1:0] bucket_limit_reg;
-  reg [64*PARTS-1:0] bucket_window_reg;
-  reg [2*TW_PORTS-1:0] port_partition_reg;
-  reg [3:0] cal_group_reg;
-  reg cal_enable_reg;
-  reg [15:0] cal_modulus_reg;
-  reg [15:0] cal_turn_reg;
-  reg [TW_PORTS-1:0] cal_requesters_reg;
-  reg [1:0] ro_window_reg;
-  reg [3:0] ro_enable_reg;
   reg [23:0] freq_gate_reg;
   reg [4:0] busy_mon_k_reg;
-  reg [48*32-1:0] hist_sel_reg;
   reg cmd_bcr_request_reg;
   reg [PARTS-1:0] cmd_ecr_request_reg;
   reg cmd_lb_close_reg;
@@ -510,27 +477,15 @@ module gctp_regs_file #(
   reg irq_reg;
 
   // INDEXED ENTRIES
-  wire [31:0] index_word = {{(32 - IDX_W) {1'b0}}, sel_index_reg};
+  wire [31:0] index_word = {{(32 - INDEX_W) {1'b0}}, sel_index_reg};
   reg [31:0] ecr_ctrl_word;
   reg [31:0] ecr_period_word;
   reg [31:0] ecr_guard_word;
   reg [31:0] l1id_word;
-  reg [31:0] align_cfg_word;
-  reg [31:0] align_mask_word;
+  reg [31:0] ondemand_word;
   reg [31:0] align_errors0_word;
   reg [31:0] align_errors1_word;
-  reg [31:0] rgen_seed_word;
-  reg [31:0] rgen_thresh_word;
-  reg [31:0] pgen_period_word;
-  reg [31:0] pgen_start_word;
-  reg [31:0] part_ctrl_word;
-  reg [31:0] busy_mask_word;
-  reg [31:0] deadtime_word;
-  reg [31:0] ondemand_word;
-  reg [31:0] bucket_word;
-  reg [31:0] port_partition_word;
   reg [31:0] busy_fraction_word;
-  reg [31:0] hist_sel_word;
   integer e;
 
   always @* begin
@@ -538,9 +493,6 @@ module gctp_regs_file #(
     ecr_period_word = 32'd0;
     ecr_guard_word = 32'd0;
     l1id_word = 32'd0;
-    part_ctrl_word = 32'd0;
-    busy_mask_word = 32'd0;
-    deadtime_word = 32'd0;
     ondemand_word = 32'd0;
     for (e = 0; e < PARTS; e = e + 1) begin
       if (index_word == e) begin
@@ -550,67 +502,16 @@ module gctp_regs_file #(
         ecr_period_word[15:0] = ecr_period_reg[16*e+:16];
         ecr_guard_word[15:0] = {ecr_after_reg[8*e+:8], ecr_before_reg[8*e+:8]};
         l1id_word = st_l1id[32*e+:32];
-        part_ctrl_word[7:0] = {
-          bucket_mask_reg[4*e+:4],
-          1'b0,
-          ecr_guard_en_reg[e],
-          orbit_busy_en_reg[e],
-          readout_busy_en_reg[e]
-        };
-        busy_mask_word[TW_PORTS-1:0] = busy_mask_reg[TW_PORTS*e+:TW_PORTS];
-        deadtime_word[15:0] = deadtime_reg[16*e+:16];
         ondemand_word[0] = ondemand_reg[e];
       end
     end
 
-    bucket_word = 32'd0;
-    for (e = 0; e < GCTP_BUCKETS * PARTS; e = e + 1) begin
-      if (index_word == e) begin
-        bucket_word = {bucket_window_reg[16*e+:16], 10'd0, bucket_limit_reg[6*e+:6]};
-      end
-    end
-
-    align_cfg_word = 32'd0;
-    align_mask_word = 32'd0;
     align_errors0_word = 32'd0;
     align_errors1_word = 32'd0;
     for (e = 0; e < IN_PORTS; e = e + 1) begin
       if (index_word == e) begin
-        align_cfg_word[24:0] = {
-          align_error_mask_reg[e],
-          4'd0,
-          align_tag_offset_reg[12*e+:12],
-          2'd0,
-          align_delay_reg[6*e+:6]
-        };
-        align_mask_word = align_bit_mask_reg[32*e+:32];
         align_errors0_word = {st_align_parity_errors[16*e+:16], st_align_tag_errors[16*e+:16]};
         align_errors1_word = {st_align_overruns[16*e+:16], st_align_missing_words[16*e+:16]};
-      end
-    end
-
-    rgen_seed_word   = 32'd0;
-    rgen_thresh_word = 32'd0;
-    for (e = 0; e < GCTP_RGENS; e = e + 1) begin
-      if (index_word == e) begin
-        rgen_seed_word = rgen_seed_reg[32*e+:32];
-        rgen_thresh_word[23:0] = rgen_thresh_reg[24*e+:24];
-      end
-    end
-
-    pgen_period_word = 32'd0;
-    pgen_start_word  = 32'd0;
-    for (e = 0; e < GCTP_PGENS; e = e + 1) begin
-      if (index_word == e) begin
-        pgen_period_word[15:0] = pgen_period_reg[16*e+:16];
-        pgen_start_word[11:0]  = pgen_start_reg[12*e+:12];
-      end
-    end
-
-    port_partition_word = 32'd0;
-    for (e = 0; e < TW_PORTS; e = e + 1) begin
-      if (index_word == (e >> 4)) begin
-        port_partition_word[2*(e&15)+:2] = port_partition_reg[2*e+:2];
       end
     end
 
@@ -620,13 +521,6 @@ module gctp_regs_file #(
         busy_fraction_word = st_busy_fraction[32*e+:32];
       end
     end
-
-    hist_sel_word = 32'd0;
-    for (e = 0; e < HIST_CHANNELS; e = e + 1) begin
-      if (index_word == e) begin
-        hist_sel_word = hist_sel_reg[32*e+:32];
-      end
-    end
   end
 
   // READ MULTIPLEXER
@@ -634,7 +528,7 @@ module gctp_regs_file #(
 
   always @* begin
     read_word = 32'd0;
-    case (sel_reg_reg)
+    case (sel_number_reg)
       R_ID: read_word = GCTP_ID_VALUE;
       R_BUILD: read_word = BUILD_VALUE;
       R_STATUS: read_word[GCTP_STATUS_W-1:0] = status_reg;
@@ -662,38 +556,45 @@ module gctp_regs_file #(
       R_LB_CLOSED_NUMBER: read_word = st_lb_closed_number;
       R_LB_CLOSED_FIRST_ORBIT: read_word = st_lb_closed_first_orbit;
       R_LB_CLOSED_ORBITS: read_word = st_lb_closed_orbits;
-      R_ALIGN_CFG: read_word = align_cfg_word;
-      R_ALIGN_MASK: read_word = align_mask_word;
       R_ALIGN_ERRORS0: read_word = align_errors0_word;
       R_ALIGN_ERRORS1: read_word = align_errors1_word;
       R_ALIGN_ERRFLAGS: read_word[IN_PORTS-1:0] = align_errflags_reg;
-      R_RGEN_SEED: read_word = rgen_seed_word;
-      R_RGEN_THRESH: read_word = rgen_thresh_word;
-      R_PGEN_PERIOD: read_word = pgen_period_word;
-      R_PGEN_START: read_word = pgen_start_word;
-      R_PART_CTRL: read_word = part_ctrl_word;
-      R_PART_BUSY_MASK: read_word = busy_mask_word;
-      R_PART_DEADTIME: read_word = deadtime_word;
       R_PART_ONDEMAND: read_word = ondemand_word;
-      R_PART_BUCKET: read_word = bucket_word;
-      R_PORT_PARTITION: read_word = port_partition_word;
-      R_CAL_CTRL: read_word[8:0] = {cal_enable_reg, 4'd0, cal_group_reg};
-      R_CAL_TURN: read_word = {cal_turn_reg, cal_modulus_reg};
-      R_CAL_ENABLE: read_word[TW_PORTS-1:0] = cal_requesters_reg;
-      R_RO_CTRL: read_word[7:0] = {ro_enable_reg, 2'd0, ro_window_reg};
       R_RO_STATUS: read_word = st_ro_status & RO_STATUS_MASK;
       R_FREQ_GATE: read_word[23:0] = freq_gate_reg;
       R_FREQ_COUNT: read_word = st_freq_count;
       R_FREQ_STATUS: read_word[0] = st_freq_valid;
       R_BUSY_MON_CTRL: read_word[4:0] = busy_mon_k_reg;
       R_BUSY_FRACTION: read_word = busy_fraction_word;
-      R_HIST_SEL: read_word = hist_sel_word;
       R_MON_STATUS: read_word = st_mon_status & MON_STATUS_MASK;
+      R_ALIGN_CFG, R_ALIGN_MASK, R_RGEN_SEED, R_RGEN_THRESH, R_PGEN_PERIOD, R_PGEN_START,
+      R_PART_CTRL, R_PART_BUSY_MASK, R_PART_DEADTIME, R_PART_BUCKET, R_PORT_PARTITION,
+      R_CAL_CTRL, R_CAL_TURN, R_CAL_ENABLE, R_RO_CTRL, R_HIST_SEL:
+      read_word = shadow_rdata;
       default: read_word = 32'd0;
     endcase
   end
 
   assign rdata = read_word;
+
+  // SHADOWED REGISTERS
+  assign shadow_index = sel_index_reg;
+  assign select_align_cfg = sel_number_reg == R_ALIGN_CFG;
+  assign select_align_mask = sel_number_reg == R_ALIGN_MASK;
+  assign select_rgen_seed = sel_number_reg == R_RGEN_SEED;
+  assign select_rgen_thresh = sel_number_reg == R_RGEN_THRESH;
+  assign select_pgen_period = sel_number_reg == R_PGEN_PERIOD;
+  assign select_pgen_start = sel_number_reg == R_PGEN_START;
+  assign select_part_ctrl = sel_number_reg == R_PART_CTRL;
+  assign select_busy_mask = sel_number_reg == R_PART_BUSY_MASK;
+  assign select_deadtime = sel_number_reg == R_PART_DEADTIME;
+  assign select_bucket = sel_number_reg == R_PART_BUCKET;
+  assign select_port_partition = sel_number_reg == R_PORT_PARTITION;
+  assign select_cal_ctrl = sel_number_reg == R_CAL_CTRL;
+  assign select_cal_turn = sel_number_reg == R_CAL_TURN;
+  assign select_cal_enable = sel_number_reg == R_CAL_ENABLE;
+  assign select_ro_ctrl = sel_number_reg == R_RO_CTRL;
+  assign select_hist_sel = sel_number_reg == R_HIST_SEL;
 
   // WRITE DATA
   // Each field takes the enabled byte lanes of the write and keeps its own bits in the others.
@@ -702,7 +603,7 @@ module gctp_regs_file #(
   wire [31:0] keep = ~strobe_bits;
 
   // One write enable per register number.
-  wire [63:0] write_enable = {63'd0, commit} << sel_reg_reg;
+  wire [63:0] write_enable = {63'd0, commit} << sel_number_reg;
 
   // STATUS AND INTERRUPT
   wire [GCTP_STATUS_W-1:0] status_events = {
@@ -717,8 +618,12 @@ module gctp_regs_file #(
     ev_phase_error
   };
   wire [GCTP_STATUS_W-1:0] status_put = put[GCTP_STATUS_W-1:0];
-  wire [GCTP_STATUS_W-1:0] status_clear = write_enable[R_STATUS] ? status_put : 9'd0;
+  wire [GCTP_STATUS_W-1:0] status_clear =
+      write_enable[R_STATUS] ? status_put : {GCTP_STATUS_W{1'b0}};
+
+  // An event wins over a clear in the same cycle.
   wire [GCTP_STATUS_W-1:0] status_next = (status_reg & ~status_clear) | status_events;
+
   wire [GCTP_STATUS_W-1:0] irq_mask_written = status_put | (irq_mask_reg & keep[GCTP_STATUS_W-1:0]);
   wire [GCTP_STATUS_W-1:0] irq_mask_next =
       write_enable[R_IRQ_MASK] ? irq_mask_written : irq_mask_reg;
@@ -804,142 +709,24 @@ module gctp_regs_file #(
     end
   end
 
-  // ALIGNER AND GENERATOR REGISTERS
-  integer p;
-  integer g;
 
+  // IMMEDIATE PARTITION AND MONITOR REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      align_delay_reg      <= {6 * IN_PORTS{1'b0}};
-      align_tag_offset_reg <= {12 * IN_PORTS{1'b0}};
-      align_error_mask_reg <= {IN_PORTS{1'b0}};
-      align_bit_mask_reg   <= {32 * IN_PORTS{1'b1}};
-      rgen_seed_reg        <= {4 * 32{1'b0}};
-      rgen_thresh_reg      <= {4 * 24{1'b0}};
-      pgen_period_reg      <= {2 * 16{1'b0}};
-      pgen_start_reg       <= {2 * 12{1'b0}};
-    end else begin
-      for (p = 0; p < IN_PORTS; p = p + 1) begin
-        if (write_enable[R_ALIGN_CFG] && index_word == p) begin
-          align_delay_reg[6*p+:6] <= put[5:0] | (align_delay_reg[6*p+:6] & keep[5:0]);
-          align_tag_offset_reg[12*p+:12] <=
-              put[19:8] | (align_tag_offset_reg[12*p+:12] & keep[19:8]);
-          align_error_mask_reg[p] <= put[24] | (align_error_mask_reg[p] & keep[24]);
-        end
-        if (write_enable[R_ALIGN_MASK] && index_word == p) begin
-          align_bit_mask_reg[32*p+:32] <= put | (align_bit_mask_reg[32*p+:32] & keep);
-        end
-      end
-      for (g = 0; g < GCTP_RGENS; g = g + 1) begin
-        if (write_enable[R_RGEN_SEED] && index_word == g) begin
-          rgen_seed_reg[32*g+:32] <= put | (rgen_seed_reg[32*g+:32] & keep);
-        end
-        if (write_enable[R_RGEN_THRESH] && index_word == g) begin
-          rgen_thresh_reg[24*g+:24] <= put[23:0] | (rgen_thresh_reg[24*g+:24] & keep[23:0]);
-        end
-      end
-      for (g = 0; g < GCTP_PGENS; g = g + 1) begin
-        if (write_enable[R_PGEN_PERIOD] && index_word == g) begin
-          pgen_period_reg[16*g+:16] <= put[15:0] | (pgen_period_reg[16*g+:16] & keep[15:0]);
-        end
-        if (write_enable[R_PGEN_START] && index_word == g) begin
-          pgen_start_reg[12*g+:12] <= put[11:0] | (pgen_start_reg[12*g+:12] & keep[11:0]);
-        end
-      end
-    end
-  end
-
-  // PARTITION REGISTERS
-  integer b;
-  integer r;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      readout_busy_en_reg <= {PARTS{1'b0}};
-      orbit_busy_en_reg   <= {PARTS{1'b0}};
-      ecr_guard_en_reg    <= {PARTS{1'b0}};
-      bucket_mask_reg     <= {4 * PARTS{1'b0}};
-      busy_mask_reg       <= {TW_PORTS * PARTS{1'b0}};
-      deadtime_reg        <= {16 * PARTS{1'b0}};
-      ondemand_reg        <= {PARTS{1'b0}};
-      bucket_limit_reg    <= {24 * PARTS{1'b0}};
-      bucket_window_reg   <= {64 * PARTS{1'b0}};
-      port_partition_reg  <= {2 * TW_PORTS{1'b0}};
+      ondemand_reg   <= {PARTS{1'b0}};
+      freq_gate_reg  <= GCTP_FREQ_GATE_RESET;
+      busy_mon_k_reg <= GCTP_BUSY_MON_RESET;
     end else begin
       for (q = 0; q < PARTS; q = q + 1) begin
-        if (write_enable[R_PART_CTRL] && index_word == q) begin
-          readout_busy_en_reg[q] <= put[0] | (readout_busy_en_reg[q] & keep[0]);
-          orbit_busy_en_reg[q] <= put[1] | (orbit_busy_en_reg[q] & keep[1]);
-          ecr_guard_en_reg[q] <= put[2] | (ecr_guard_en_reg[q] & keep[2]);
-          bucket_mask_reg[4*q+:4] <= put[7:4] | (bucket_mask_reg[4*q+:4] & keep[7:4]);
-        end
-        if (write_enable[R_PART_BUSY_MASK] && index_word == q) begin
-          busy_mask_reg[TW_PORTS*q+:TW_PORTS] <=
-              put[TW_PORTS-1:0] | (busy_mask_reg[TW_PORTS*q+:TW_PORTS] & keep[TW_PORTS-1:0]);
-        end
-        if (write_enable[R_PART_DEADTIME] && index_word == q) begin
-          deadtime_reg[16*q+:16] <= put[15:0] | (deadtime_reg[16*q+:16] & keep[15:0]);
-        end
         if (write_enable[R_PART_ONDEMAND] && index_word == q) begin
           ondemand_reg[q] <= put[0] | (ondemand_reg[q] & keep[0]);
         end
-      end
-      for (b = 0; b < GCTP_BUCKETS * PARTS; b = b + 1) begin
-        if (write_enable[R_PART_BUCKET] && index_word == b) begin
-          bucket_limit_reg[6*b+:6] <= put[5:0] | (bucket_limit_reg[6*b+:6] & keep[5:0]);
-          bucket_window_reg[16*b+:16] <= put[31:16] | (bucket_window_reg[16*b+:16] & keep[31:16]);
-        end
-      end
-      for (r = 0; r < TW_PORTS; r = r + 1) begin
-        if (write_enable[R_PORT_PARTITION] && index_word == (r >> 4)) begin
-          port_partition_reg[2*r+:2] <=
-              put[2*(r&15)+:2] | (port_partition_reg[2*r+:2] & keep[2*(r&15)+:2]);
-        end
-      end
-    end
-  end
-
-  // PERIPHERY REGISTERS
-  integer c;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cal_group_reg      <= 4'd0;
-      cal_enable_reg     <= 1'b0;
-      cal_modulus_reg    <= 16'd0;
-      cal_turn_reg       <= 16'd0;
-      cal_requesters_reg <= {TW_PORTS{1'b0}};
-      ro_window_reg      <= 2'd0;
-      ro_enable_reg      <= 4'd0;
-      freq_gate_reg      <= GCTP_FREQ_GATE_RESET;
-      busy_mon_k_reg     <= GCTP_BUSY_MON_RESET;
-      hist_sel_reg       <= {48 * 32{1'b0}};
-    end else begin
-      if (write_enable[R_CAL_CTRL]) begin
-        cal_group_reg  <= put[3:0] | (cal_group_reg & keep[3:0]);
-        cal_enable_reg <= put[8] | (cal_enable_reg & keep[8]);
-      end
-      if (write_enable[R_CAL_TURN]) begin
-        cal_modulus_reg <= put[15:0] | (cal_modulus_reg & keep[15:0]);
-        cal_turn_reg <= put[31:16] | (cal_turn_reg & keep[31:16]);
-      end
-      if (write_enable[R_CAL_ENABLE]) begin
-        cal_requesters_reg <= put[TW_PORTS-1:0] | (cal_requesters_reg & keep[TW_PORTS-1:0]);
-      end
-      if (write_enable[R_RO_CTRL]) begin
-        ro_window_reg <= put[1:0] | (ro_window_reg & keep[1:0]);
-        ro_enable_reg <= put[7:4] | (ro_enable_reg & keep[7:4]);
       end
       if (write_enable[R_FREQ_GATE]) begin
         freq_gate_reg <= put[23:0] | (freq_gate_reg & keep[23:0]);
       end
       if (write_enable[R_BUSY_MON_CTRL]) begin
         busy_mon_k_reg <= put[4:0] | (busy_mon_k_reg & keep[4:0]);
-      end
-      for (c = 0; c < HIST_CHANNELS; c = c + 1) begin
-        if (write_enable[R_HIST_SEL] && index_word == c) begin
-          hist_sel_reg[32*c+:32] <= (put | (hist_sel_reg[32*c+:32] & keep)) & HIST_SEL_MASK;
-        end
       end
     end
   end
@@ -961,33 +748,8 @@ module gctp_regs_file #(
   assign cmd_lb_close = cmd_lb_close_reg;
   assign cmd_lb_release = cmd_lb_release_reg;
   assign cfg_lb_arm = lb_arm_reg;
-  assign cfg_port_partition = port_partition_reg;
-  assign cfg_align_delay = align_delay_reg;
-  assign cfg_align_tag_offset = align_tag_offset_reg;
-  assign cfg_align_error_mask = align_error_mask_reg;
-  assign cfg_align_bit_mask = align_bit_mask_reg;
-  assign cfg_rgen_seed = rgen_seed_reg;
-  assign cfg_rgen_thresh = rgen_thresh_reg;
-  assign cfg_pgen_period = pgen_period_reg;
-  assign cfg_pgen_start = pgen_start_reg;
-  assign cfg_readout_busy_en = readout_busy_en_reg;
-  assign cfg_orbit_busy_en = orbit_busy_en_reg;
-  assign cfg_ecr_guard_en = ecr_guard_en_reg;
-  assign cfg_bucket_mask = bucket_mask_reg;
-  assign cfg_busy_mask = busy_mask_reg;
-  assign cfg_deadtime = deadtime_reg;
-  assign cfg_bucket_limit = bucket_limit_reg;
-  assign cfg_bucket_window = bucket_window_reg;
   assign cfg_ondemand = ondemand_reg;
-  assign cfg_cal_group = cal_group_reg;
-  assign cfg_cal_enable = cal_enable_reg;
-  assign cfg_cal_modulus = cal_modulus_reg;
-  assign cfg_cal_turn = cal_turn_reg;
-  assign cfg_cal_requesters = cal_requesters_reg;
-  assign cfg_ro_window = ro_window_reg;
-  assign cfg_ro_enable = ro_enable_reg;
   assign cfg_freq_gate = freq_gate_reg;
   assign cfg_busy_mon_k = busy_mon_k_reg;
-  assign cfg_hist_sel = hist_sel_reg;
 
 endmodule

@@ -1,5 +1,4 @@
-// Prescale accuracy: realized TAP/TBP against 1/P in random mode, exact floor(K/P) in deterministic
-// mode, with distinct seeds and then with zero seeds, the set switched while every item fires.
+// Realized prescale ratios in random and deterministic mode.
 module tb;
 
   localparam int ITEMS = 64;

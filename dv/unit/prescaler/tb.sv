@@ -1,4 +1,4 @@
-// Prescaler unit test: random streams and host traffic against a model written from the spec.
+// Prescaler unit test with random streams and host traffic.
 
 // One build of the prescaler with its own stimulus, model and scoreboard.
 module prescaler_env #(

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/core/gctp_regs_axil.v
 rtl/core/gctp_regs_file.v
+rtl/core/gctp_regs_shadow.v
 rtl/core/gctp_regs.v
 dv/checkers/gctp_regs_chk.sv
 dv/unit/regs/regs_bench.sv

@@ -764,6 +764,8 @@ module regs_bench #(
   bit [19:0] ar_open_addr;
   bit wr_answered;
   bit rd_answered;
+  bit wr_acked;  // the host unit has answered the open table write
+  bit rd_acked;
   int wr_arrival;
   int rd_arrival;
   bit [31:0] read_expect_data;
@@ -827,7 +829,10 @@ module regs_bench #(
       if (aw_open && w_open && !wr_answered && wr_arrival <= rd_arrival)
         fail($sformatf("read 0x%05h answered before the earlier write", ar_open_addr));
       if (aw_open && w_open && !wr_answered && wr_arrival > rd_arrival) cov_read_before_write++;
-      if (lookup(ar_open_addr).kind == K_TABLE) cov_table_read++;
+      if (lookup(ar_open_addr).kind == K_TABLE) begin
+        cov_table_read++;
+        if (!rd_acked) fail($sformatf("table read 0x%05h answered before its unit", ar_open_addr));
+      end
       rd_answered = 1'b1;
     end
 
@@ -851,6 +856,7 @@ module regs_bench #(
       if (d.kind == K_TABLE) begin
         cov_table_write++;
         if (err) cov_table_error++;
+        if (!wr_acked) fail($sformatf("table write 0x%05h answered before its unit", aw_open_addr));
       end
       if ((d.kind == K_CTRL && w_open_strb[2] && w_open_data[17]) || d.kind == K_LBCMD) cov_w1s++;
       wr_answered = 1'b1;
@@ -863,7 +869,7 @@ module regs_bench #(
       mreg[20'h18C] = mreg[20'h18C] & ~prev_arm_clear;
     end
 
-    if (rst_n && prev_rst_n) check_outputs();
+    if (rst_n) check_outputs();
 
     // HOST BUS
     if ((host_valid != 0) && (prev_host_valid == 0) && prev_hold)
@@ -871,6 +877,10 @@ module regs_bench #(
     if ((host_valid != 0) && hold_cycles > 0) cov_table_waited++;
 
     // HANDSHAKES OF THIS CYCLE
+    if (rst_n && |(host_valid & host_ack)) begin
+      if (host_write) wr_acked = 1'b1;
+      else rd_acked = 1'b1;
+    end
     if (bvalid && bready) begin
       aw_open = 1'b0;
       w_open  = 1'b0;
@@ -880,6 +890,7 @@ module regs_bench #(
       aw_open = 1'b1;
       aw_open_addr = {awaddr[19:2], 2'b00};
       wr_answered = 1'b0;
+      wr_acked = 1'b0;
       if (w_open || (wvalid && wready)) wr_arrival = cycle;
       if (!prev_rst_n) cov_first_cycle++;
     end
@@ -893,6 +904,7 @@ module regs_bench #(
       ar_open = 1'b1;
       ar_open_addr = {araddr[19:2], 2'b00};
       rd_answered = 1'b0;
+      rd_acked = 1'b0;
       rd_arrival = cycle;
       if (!prev_rst_n) cov_first_cycle++;
     end
@@ -1361,7 +1373,72 @@ module regs_bench #(
     if (cycle - start > 80) fail("unheld accesses waited for the window");
     if (!host_hold) fail("window ended early");
     host_hold = 1'b0;
+
+    // Other accesses are served as outside the window: same latency, cycle for cycle.
+    foreach (unheld_writes[i]) begin
+      int out_window;
+      int in_window;
+      repeat (4) step();
+      fixed_latency(unheld_writes[i], 1'b1, out_window);
+      host_hold = 1'b1;
+      repeat (4) step();
+      fixed_latency(unheld_writes[i], 1'b1, in_window);
+      host_hold = 1'b0;
+      if (in_window != out_window)
+        fail($sformatf("write 0x%05h took %0d cycles in the window and %0d outside",
+                       unheld_writes[i], in_window, out_window));
+    end
+    foreach (unheld_reads[i]) begin
+      int out_window;
+      int in_window;
+      repeat (4) step();
+      fixed_latency(unheld_reads[i], 1'b0, out_window);
+      host_hold = 1'b1;
+      repeat (4) step();
+      fixed_latency(unheld_reads[i], 1'b0, in_window);
+      host_hold = 1'b0;
+      if (in_window != out_window)
+        fail($sformatf("read 0x%05h took %0d cycles in the window and %0d outside",
+                       unheld_reads[i], in_window, out_window));
+    end
     hold_mode = 0;
+  endtask
+
+  // Registers that the window does not hold, and reads of held ones.
+  bit [19:0] unheld_writes[$] = '{
+      20'h00008, 20'h0000C, 20'h00010, 20'h00100, 20'h00120, 20'h00180, 20'h00184, 20'h0040C,
+      20'h00900, 20'h00104
+  };
+  bit [19:0] unheld_reads[$] = '{
+      20'h00008, 20'h00200, 20'h00204, 20'h00300, 20'h0018C, 20'h00188, 20'h00A00, 20'h00808,
+      20'h00500, 20'h00014
+  };
+
+  // An access with every ready and valid high at once: cycles from the request to the response.
+  task automatic fixed_latency(input bit [19:0] a, input bit write, output int cycles);
+    int start;
+    step();
+    start  = cycle;
+    bready = 1'b1;
+    rready = 1'b1;
+    if (write) begin
+      awaddr  = a;
+      awvalid = 1'b1;
+      wdata   = 32'h0;
+      wstrb   = 4'hF;
+      wvalid  = 1'b1;
+    end else begin
+      araddr  = a;
+      arvalid = 1'b1;
+    end
+    @(negedge clk);
+    step();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    do @(negedge clk); while (!(write ? bvalid : rvalid));
+    cycles = cycle - start;
+    step();
   endtask
 
   // Reset while accesses are open, then an access in the first cycle after the reset.
