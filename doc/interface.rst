@@ -342,8 +342,8 @@ Veto sources of partition q, each exported per crossing for counting:
 the synchronized value is sampled at phase 0 of every locked crossing. The sample taken in local
 crossing c vetoes the decision of event c - 2, which is made in crossing c. The input level that the
 sample sees is the level two core cycles before that phase 0 (phase 8 of crossing c - 1). So a busy
-that rises in phases 0 to 7 of the decision crossing of event n does not veto event n and does veto
-event n + 1, and one that rises in phase 8 or 9 of that crossing first vetoes event n + 2.
+that rises in phases 0 to 8 of the decision crossing of event n does not veto event n and does veto
+event n + 1, and one that rises in phase 9 of that crossing first vetoes event n + 2.
 
 *Leaky buckets.* Partition q has four buckets with a limit N (1 to 32) and a window W (1 to 65,535
 crossings) in ``PART_BUCKET``. A limit or window of 0 disables the bucket (never full), and a limit of

@@ -1,4 +1,4 @@
-// Assertions bound to the veto unit: streams, host handshake and the veto rules.
+// Assertions bound to the veto unit.
 module gctp_veto_chk #(
     parameter int ITEMS = 1024,
     parameter int PARTS = 4,

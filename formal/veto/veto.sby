@@ -1,8 +1,9 @@
-# From the repository root: sby -f formal/veto/veto.sby -d build/formal/veto_<task> <task>
 [tasks]
 prove
 cover
 
+# The proof is bounded at 120 cycles from reset, twelve crossings with results for the first nine
+# events, which is longer than the dead-times and bucket windows the harness allows.
 [options]
 prove: mode bmc
 prove: depth 120
@@ -14,8 +15,8 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I . gctp_defs.vh gctp_veto_bucket.v gctp_veto_partition.v gctp_veto_table.v gctp_veto.v veto_formal.sv --top veto_formal
-prep -top veto_formal
+read_slang -I . gctp_defs.vh gctp_veto_bucket.v gctp_veto_partition.v gctp_veto_table.v gctp_veto.v gctp_veto_formal.sv --top gctp_veto_formal
+prep -top gctp_veto_formal
 flatten
 memory_map
 techmap
@@ -27,4 +28,4 @@ rtl/core/gctp_veto_bucket.v
 rtl/core/gctp_veto_partition.v
 rtl/core/gctp_veto_table.v
 rtl/core/gctp_veto.v
-formal/veto/veto_formal.sv
+formal/veto/gctp_veto_formal.sv

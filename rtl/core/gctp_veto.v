@@ -72,36 +72,39 @@ module gctp_veto #(
   localparam integer GROUP_LANES = 16;
   localparam integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
   localparam integer PART_CODES = 4;
+  localparam integer MASK_W = GCTP_BUCKETS;
+  localparam integer LIMITS_W = GCTP_BUCKETS * GCTP_BUCKET_LIMIT_W;
+  localparam integer WINDOWS_W = GCTP_BUCKETS * GCTP_BUCKET_WIN_W;
 
   // Phases of the decision crossing. The TAP stream of event n ends by phase 6 of local crossing
-  // n+2 and has passed the three stages below by phase 9, where the decision is taken.
-  localparam [3:0] PH_SAMPLE = 4'd0;
-  localparam [3:0] PH_SELECT = 4'd1;
-  localparam [3:0] PH_COMPARE = 4'd2;
-  localparam [3:0] PH_SOURCES = 4'd3;
-  localparam [3:0] PH_DECIDE = 4'd9;
-  localparam [3:0] PH_TAV_END = 4'd8;
+  // n+2, and its three pipeline stages are through by phase 9, where the decision is taken.
+  localparam [GCTP_PHASE_W-1:0] PHASE_SAMPLE = 0;
+  localparam [GCTP_PHASE_W-1:0] PHASE_SELECT = 1;
+  localparam [GCTP_PHASE_W-1:0] PHASE_COMPARE = 2;
+  localparam [GCTP_PHASE_W-1:0] PHASE_SOURCES = 3;
+  localparam [GCTP_PHASE_W-1:0] PHASE_TAV_END = 8;
+  localparam [GCTP_PHASE_W-1:0] PHASE_DECIDE = 9;
 
-  localparam [2:0] SLOT_FIRST = 3'd0;
-  localparam [2:0] SLOT_LAST = 3'd7;
+  localparam [GCTP_SLOT_W-1:0] SLOT_FIRST = 0;
+  localparam [GCTP_SLOT_W-1:0] SLOT_LAST = {GCTP_SLOT_W{1'b1}};
 
   // STAGE STROBES
-  wire sample_stage = phase_locked & (phase == PH_SAMPLE);
-  wire select_stage = phase_locked & (phase == PH_SELECT);
-  wire compare_stage = phase_locked & (phase == PH_COMPARE);
-  wire source_stage = phase_locked & (phase == PH_SOURCES);
-  wire decide = phase_locked & (phase == PH_DECIDE);
-  wire tav_stage = phase_locked & (phase < PH_TAV_END);
+  wire sample_stage = phase_locked & (phase == PHASE_SAMPLE);
+  wire select_stage = phase_locked & (phase == PHASE_SELECT);
+  wire compare_stage = phase_locked & (phase == PHASE_COMPARE);
+  wire source_stage = phase_locked & (phase == PHASE_SOURCES);
+  wire decide = phase_locked & (phase == PHASE_DECIDE);
+  wire tav_stage = phase_locked & (phase < PHASE_TAV_END);
 
   // ACTIVE CONFIGURATION
   reg [PARTS-1:0] act_readout_busy_en_reg;
   reg [PARTS-1:0] act_orbit_busy_en_reg;
   reg [PARTS-1:0] act_ecr_guard_en_reg;
-  reg [4*PARTS-1:0] act_bucket_mask_reg;
+  reg [MASK_W*PARTS-1:0] act_bucket_mask_reg;
   reg [BUSY_INPUTS*PARTS-1:0] act_busy_mask_reg;
-  reg [16*PARTS-1:0] act_deadtime_reg;
-  reg [24*PARTS-1:0] act_bucket_limit_reg;
-  reg [64*PARTS-1:0] act_bucket_window_reg;
+  reg [GCTP_DEADTIME_W*PARTS-1:0] act_deadtime_reg;
+  reg [LIMITS_W*PARTS-1:0] act_bucket_limit_reg;
+  reg [WINDOWS_W*PARTS-1:0] act_bucket_window_reg;
 
   wire regs_load = sample_stage & dec_valid & dec_blk_first & blk_swap[GCTP_GRP_REGS];
 
@@ -110,11 +113,11 @@ module gctp_veto #(
       act_readout_busy_en_reg <= {PARTS{1'b0}};
       act_orbit_busy_en_reg <= {PARTS{1'b0}};
       act_ecr_guard_en_reg <= {PARTS{1'b0}};
-      act_bucket_mask_reg <= {4 * PARTS{1'b0}};
+      act_bucket_mask_reg <= {MASK_W * PARTS{1'b0}};
       act_busy_mask_reg <= {BUSY_INPUTS * PARTS{1'b0}};
-      act_deadtime_reg <= {16 * PARTS{1'b0}};
-      act_bucket_limit_reg <= {24 * PARTS{1'b0}};
-      act_bucket_window_reg <= {64 * PARTS{1'b0}};
+      act_deadtime_reg <= {GCTP_DEADTIME_W * PARTS{1'b0}};
+      act_bucket_limit_reg <= {LIMITS_W * PARTS{1'b0}};
+      act_bucket_window_reg <= {WINDOWS_W * PARTS{1'b0}};
     end else if (regs_load) begin
       act_readout_busy_en_reg <= cfg_readout_busy_en;
       act_orbit_busy_en_reg <= cfg_orbit_busy_en;
@@ -165,34 +168,34 @@ module gctp_veto #(
     end
   end
 
-  // TAP STAGE A: BEAT CAPTURE
-  reg a_valid_reg;
-  reg [2:0] a_slot_reg;
-  reg [LANES-1:0] a_bits_reg;
-  reg a_bank_reg;
+  // TAP BEAT CAPTURE
+  reg beat_valid_reg;
+  reg [GCTP_SLOT_W-1:0] beat_slot_reg;
+  reg [LANES-1:0] beat_bits_reg;
+  reg beat_bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_valid_reg <= 1'b0;
-      a_slot_reg  <= 3'd0;
-      a_bits_reg  <= {LANES{1'b0}};
-      a_bank_reg  <= 1'b0;
+      beat_valid_reg <= 1'b0;
+      beat_slot_reg  <= {GCTP_SLOT_W{1'b0}};
+      beat_bits_reg  <= {LANES{1'b0}};
+      beat_bank_reg  <= 1'b0;
     end else begin
-      a_valid_reg <= tap_valid;
+      beat_valid_reg <= tap_valid;
       if (tap_valid) begin
-        a_slot_reg <= tap_slot;
-        a_bits_reg <= tap_bits;
-        a_bank_reg <= item_bank_next;
+        beat_slot_reg <= tap_slot;
+        beat_bits_reg <= tap_bits;
+        beat_bank_reg <= item_bank_next;
       end
     end
   end
 
   // ITEM_OUTPUT TABLE
   wire [LANES-1:0] tap_enable;
-  wire [2*LANES-1:0] tap_partition;
-  wire [8*LANES-1:0] tap_ttype;
+  wire [GCTP_PART_W*LANES-1:0] tap_partition;
+  wire [GCTP_TTYPE_W*LANES-1:0] tap_ttype;
   wire [LANES-1:0] tav_enable;
-  wire [2*LANES-1:0] tav_partition;
+  wire [GCTP_PART_W*LANES-1:0] tav_partition;
   reg tav_bank_reg;
 
   gctp_veto_table #(
@@ -208,41 +211,42 @@ module gctp_veto #(
       .host_ack(host_ack),
       .host_err(host_err),
       .host_rdata(host_rdata),
-      .tap_row({a_bank_reg, a_slot_reg}),
+      .tap_row({beat_bank_reg, beat_slot_reg}),
       .tap_enable(tap_enable),
       .tap_partition(tap_partition),
       .tap_ttype(tap_ttype),
-      .tav_row({tav_bank_reg, phase[2:0]}),
+      .tav_row({tav_bank_reg, phase[GCTP_SLOT_W-1:0]}),
       .tav_enable(tav_enable),
       .tav_partition(tav_partition)
   );
 
-  // TAP STAGE B: PARTITION OR PER LANE GROUP
-  reg [PARTS*GROUPS-1:0] group_tap;
-  reg [8*PARTS*GROUPS-1:0] group_ttype;
-  reg [PARTS*GROUPS-1:0] b_tap_reg;
-  reg [8*PARTS*GROUPS-1:0] b_ttype_reg;
-  reg b_valid_reg;
-  reg [2:0] b_slot_reg;
-  reg [LANES-1:0] b_bits_reg;
-  reg b_bank_reg;
+  // TAP PARTITION OR PER LANE GROUP
+  reg [PARTS*GROUPS-1:0] group_tap_next;
+  reg [GCTP_TTYPE_W*PARTS*GROUPS-1:0] group_ttype_next;
+  reg [PARTS*GROUPS-1:0] group_tap_reg;
+  reg [GCTP_TTYPE_W*PARTS*GROUPS-1:0] group_ttype_reg;
+  reg group_valid_reg;
+  reg [GCTP_SLOT_W-1:0] group_slot_reg;
+  reg [LANES-1:0] group_bits_reg;
+  reg group_bank_reg;
   integer g;
   integer k;
   integer q;
   integer lane;
 
   always @(*) begin
-    group_tap   = {PARTS * GROUPS{1'b0}};
-    group_ttype = {8 * PARTS * GROUPS{1'b0}};
+    group_tap_next   = {PARTS * GROUPS{1'b0}};
+    group_ttype_next = {GCTP_TTYPE_W * PARTS * GROUPS{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (k = 0; k < GROUP_LANES; k = k + 1) begin
         lane = g * GROUP_LANES + k;
         if (lane < LANES) begin
           for (q = 0; q < PARTS; q = q + 1) begin
-            if (a_bits_reg[lane] && tap_enable[lane] && (tap_partition[2*lane+:2] == q[1:0])) begin
-              group_tap[q*GROUPS+g] = 1'b1;
-              group_ttype[8*(q*GROUPS+g)+:8] = group_ttype[8*(q*GROUPS+g)+:8] |
-                  tap_ttype[8*lane+:8];
+            if (beat_bits_reg[lane] && tap_enable[lane] && (tap_partition[GCTP_PART_W*lane+:GCTP_PART_W] == q[GCTP_PART_W-1:0])) begin
+              group_tap_next[q*GROUPS+g] = 1'b1;
+              group_ttype_next[GCTP_TTYPE_W*(q*GROUPS+g)+:GCTP_TTYPE_W] =
+                  group_ttype_next[GCTP_TTYPE_W*(q*GROUPS+g)+:GCTP_TTYPE_W] |
+                  tap_ttype[GCTP_TTYPE_W*lane+:GCTP_TTYPE_W];
             end
           end
         end
@@ -252,73 +256,74 @@ module gctp_veto #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_valid_reg <= 1'b0;
-      b_slot_reg  <= 3'd0;
-      b_tap_reg   <= {PARTS * GROUPS{1'b0}};
-      b_ttype_reg <= {8 * PARTS * GROUPS{1'b0}};
-      b_bits_reg  <= {LANES{1'b0}};
-      b_bank_reg  <= 1'b0;
+      group_valid_reg <= 1'b0;
+      group_slot_reg  <= {GCTP_SLOT_W{1'b0}};
+      group_tap_reg   <= {PARTS * GROUPS{1'b0}};
+      group_ttype_reg <= {GCTP_TTYPE_W * PARTS * GROUPS{1'b0}};
+      group_bits_reg  <= {LANES{1'b0}};
+      group_bank_reg  <= 1'b0;
     end else begin
-      b_valid_reg <= a_valid_reg;
-      if (a_valid_reg) begin
-        b_slot_reg  <= a_slot_reg;
-        b_tap_reg   <= group_tap;
-        b_ttype_reg <= group_ttype;
-        b_bits_reg  <= a_bits_reg;
-        b_bank_reg  <= a_bank_reg;
+      group_valid_reg <= beat_valid_reg;
+      if (beat_valid_reg) begin
+        group_slot_reg  <= beat_slot_reg;
+        group_tap_reg   <= group_tap_next;
+        group_ttype_reg <= group_ttype_next;
+        group_bits_reg  <= beat_bits_reg;
+        group_bank_reg  <= beat_bank_reg;
       end
     end
   end
 
-  // TAP STAGE C: ACCUMULATE OVER THE EIGHT SLOTS
+  // TAP OR OVER THE EIGHT SLOTS
   // The done registers hold event n from three cycles after its slot 7 beat until the next event
   // ends. For slot 7 at cycle 17 to 26 of local crossing n this always covers the decision at
   // phase 9 of crossing n+2, whatever the fixed latency of the stream.
   reg [PARTS-1:0] slot_tap;
-  reg [8*PARTS-1:0] slot_ttype;
-  reg [PARTS-1:0] acc_tap_reg;
-  reg [8*PARTS-1:0] acc_ttype_reg;
+  reg [GCTP_TTYPE_W*PARTS-1:0] slot_ttype;
+  reg [PARTS-1:0] partial_tap_reg;
+  reg [GCTP_TTYPE_W*PARTS-1:0] partial_ttype_reg;
   reg [PARTS-1:0] done_tap_reg;
-  reg [8*PARTS-1:0] done_ttype_reg;
-  reg done_store_reg;
+  reg [GCTP_TTYPE_W*PARTS-1:0] done_ttype_reg;
+  reg done_half_reg;
   reg done_bank_reg;
-  reg store_sel_reg;
-  wire [PARTS-1:0] acc_tap_next;
-  wire [8*PARTS-1:0] acc_ttype_next;
-  wire acc_restart = (b_slot_reg == SLOT_FIRST);
+  reg store_half_reg;
+  wire [PARTS-1:0] partial_tap_next;
+  wire [GCTP_TTYPE_W*PARTS-1:0] partial_ttype_next;
+  wire partial_restart = (group_slot_reg == SLOT_FIRST);
 
   always @(*) begin
     slot_tap   = {PARTS{1'b0}};
-    slot_ttype = {8 * PARTS{1'b0}};
+    slot_ttype = {GCTP_TTYPE_W * PARTS{1'b0}};
     for (q = 0; q < PARTS; q = q + 1) begin
       for (g = 0; g < GROUPS; g = g + 1) begin
-        slot_tap[q] = slot_tap[q] | b_tap_reg[q*GROUPS+g];
-        slot_ttype[8*q+:8] = slot_ttype[8*q+:8] | b_ttype_reg[8*(q*GROUPS+g)+:8];
+        slot_tap[q] = slot_tap[q] | group_tap_reg[q*GROUPS+g];
+        slot_ttype[GCTP_TTYPE_W*q+:GCTP_TTYPE_W] = slot_ttype[GCTP_TTYPE_W*q+:GCTP_TTYPE_W] |
+            group_ttype_reg[GCTP_TTYPE_W*(q*GROUPS+g)+:GCTP_TTYPE_W];
       end
     end
   end
 
-  assign acc_tap_next   = (acc_restart ? {PARTS{1'b0}} : acc_tap_reg) | slot_tap;
-  assign acc_ttype_next = (acc_restart ? {8 * PARTS{1'b0}} : acc_ttype_reg) | slot_ttype;
+  assign partial_tap_next = (partial_restart ? {PARTS{1'b0}} : partial_tap_reg) | slot_tap;
+  assign partial_ttype_next = (partial_restart ? {GCTP_TTYPE_W * PARTS{1'b0}} : partial_ttype_reg) | slot_ttype;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_tap_reg <= {PARTS{1'b0}};
-      acc_ttype_reg <= {8 * PARTS{1'b0}};
+      partial_tap_reg <= {PARTS{1'b0}};
+      partial_ttype_reg <= {GCTP_TTYPE_W * PARTS{1'b0}};
       done_tap_reg <= {PARTS{1'b0}};
-      done_ttype_reg <= {8 * PARTS{1'b0}};
-      done_store_reg <= 1'b0;
+      done_ttype_reg <= {GCTP_TTYPE_W * PARTS{1'b0}};
+      done_half_reg <= 1'b0;
       done_bank_reg <= 1'b0;
-      store_sel_reg <= 1'b0;
-    end else if (b_valid_reg) begin
-      acc_tap_reg   <= acc_tap_next;
-      acc_ttype_reg <= acc_ttype_next;
-      if (b_slot_reg == SLOT_LAST) begin
-        done_tap_reg   <= acc_tap_next;
-        done_ttype_reg <= acc_ttype_next;
-        done_store_reg <= store_sel_reg;
-        done_bank_reg  <= b_bank_reg;
-        store_sel_reg  <= ~store_sel_reg;
+      store_half_reg <= 1'b0;
+    end else if (group_valid_reg) begin
+      partial_tap_reg   <= partial_tap_next;
+      partial_ttype_reg <= partial_ttype_next;
+      if (group_slot_reg == SLOT_LAST) begin
+        done_tap_reg   <= partial_tap_next;
+        done_ttype_reg <= partial_ttype_next;
+        done_half_reg  <= store_half_reg;
+        done_bank_reg  <= group_bank_reg;
+        store_half_reg <= ~store_half_reg;
       end
     end
   end
@@ -327,7 +332,7 @@ module gctp_veto #(
   // Event n+2 overwrites the rows of event n. Its slot s arrives no earlier than cycle 8+s of its
   // own crossing, so it lands after slot s of event n has been read for TAV.
   wire [2*GCTP_SLOTS*LANES-1:0] tap_store_flat;
-  wire [3:0] store_row = {store_sel_reg, b_slot_reg};
+  wire [GCTP_SLOT_W:0] store_row = {store_half_reg, group_slot_reg};
 
   genvar row;
   generate
@@ -335,7 +340,7 @@ module gctp_veto #(
       reg [LANES-1:0] bits_reg;
 
       always @(posedge clk) begin
-        if (b_valid_reg && store_row == row) bits_reg <= b_bits_reg;
+        if (group_valid_reg && store_row == row) bits_reg <= group_bits_reg;
       end
 
       assign tap_store_flat[LANES*row+:LANES] = bits_reg;
@@ -360,23 +365,23 @@ module gctp_veto #(
           .dec_orbit_busy(dec_orbit_busy),
           .tick(tick_reg),
           .tap_or(done_tap_reg[p]),
-          .tap_ttype(done_ttype_reg[8*p+:8]),
+          .tap_ttype(done_ttype_reg[GCTP_TTYPE_W*p+:GCTP_TTYPE_W]),
           .busy_sample(busy_sample_reg),
           .ondemand_sample(ondemand_sample_reg[p]),
           .readout_busy(readout_busy),
           .readout_busy_en(act_readout_busy_en_reg[p]),
           .orbit_busy_en(act_orbit_busy_en_reg[p]),
           .ecr_guard_en(act_ecr_guard_en_reg[p]),
-          .bucket_mask(act_bucket_mask_reg[4*p+:4]),
+          .bucket_mask(act_bucket_mask_reg[MASK_W*p+:MASK_W]),
           .busy_mask(act_busy_mask_reg[BUSY_INPUTS*p+:BUSY_INPUTS]),
-          .deadtime(act_deadtime_reg[16*p+:16]),
-          .bucket_limit(act_bucket_limit_reg[24*p+:24]),
-          .bucket_window(act_bucket_window_reg[64*p+:64]),
+          .deadtime(act_deadtime_reg[GCTP_DEADTIME_W*p+:GCTP_DEADTIME_W]),
+          .bucket_limit(act_bucket_limit_reg[LIMITS_W*p+:LIMITS_W]),
+          .bucket_window(act_bucket_window_reg[WINDOWS_W*p+:WINDOWS_W]),
           .res_l1a(res_l1a[p]),
-          .res_ttype(res_ttype[8*p+:8]),
+          .res_ttype(res_ttype[GCTP_TTYPE_W*p+:GCTP_TTYPE_W]),
           .res_tap_or(res_tap_or[p]),
           .res_veto(res_veto[p]),
-          .res_veto_src(res_veto_src[7*p+:7])
+          .res_veto_src(res_veto_src[GCTP_VETO_SRCS*p+:GCTP_VETO_SRCS])
       );
     end
   endgenerate
@@ -384,12 +389,12 @@ module gctp_veto #(
   // TAV STREAM
   // Slot s of event n is formed at phase s of local crossing n+3 and leaves at phase s+1. A
   // partition's TAV items are exactly its TAP items when it has an L1A.
-  reg tav_store_reg;
+  reg tav_half_reg;
   reg tav_valid_reg;
-  reg [2:0] tav_slot_reg;
+  reg [GCTP_SLOT_W-1:0] tav_slot_reg;
   reg [LANES-1:0] tav_bits_reg;
   reg [LANES-1:0] tav_bits_next;
-  wire [3:0] tav_row = {tav_store_reg, phase[2:0]};
+  wire [GCTP_SLOT_W:0] tav_row = {tav_half_reg, phase[GCTP_SLOT_W-1:0]};
   wire [LANES-1:0] tav_tap = tap_store_flat[LANES*tav_row+:LANES];
   reg [PART_CODES-1:0] l1a_by_code;
 
@@ -399,29 +404,29 @@ module gctp_veto #(
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       tav_bits_next[lane] = tav_tap[lane] & tav_enable[lane] &
-          l1a_by_code[tav_partition[2*lane+:2]];
+          l1a_by_code[tav_partition[GCTP_PART_W*lane+:GCTP_PART_W]];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tav_store_reg <= 1'b0;
-      tav_bank_reg  <= 1'b0;
+      tav_half_reg <= 1'b0;
+      tav_bank_reg <= 1'b0;
     end else if (decide) begin
-      tav_store_reg <= done_store_reg;
-      tav_bank_reg  <= done_bank_reg;
+      tav_half_reg <= done_half_reg;
+      tav_bank_reg <= done_bank_reg;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tav_valid_reg <= 1'b0;
-      tav_slot_reg  <= 3'd0;
+      tav_slot_reg  <= {GCTP_SLOT_W{1'b0}};
       tav_bits_reg  <= {LANES{1'b0}};
     end else begin
       tav_valid_reg <= tav_stage;
       if (tav_stage) begin
-        tav_slot_reg <= phase[2:0];
+        tav_slot_reg <= phase[GCTP_SLOT_W-1:0];
         tav_bits_reg <= tav_bits_next;
       end
     end

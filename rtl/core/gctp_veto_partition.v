@@ -61,13 +61,13 @@ module gctp_veto_partition #(
   reg [COUNT_W-1:0] count_reg;  // live stamps
   reg [GCTP_TICK_W-1:0] oldest_reg;
   reg expire_reg;
-  reg [GCTP_VETO_SRCS-1:0] early_src_reg;
+  reg [GCTP_VETO_SRCS-1:0] early_source_reg;
 
   reg l1a_reg;
   reg [GCTP_TTYPE_W-1:0] ttype_reg;
   reg tap_or_reg;
   reg veto_reg;
-  reg [GCTP_VETO_SRCS-1:0] src_reg;
+  reg [GCTP_VETO_SRCS-1:0] source_reg;
 
   // LEAKY BUCKETS
   // Every L1A adds a token to each of the four buckets, so one history of the last 32 L1A stamps
@@ -125,28 +125,28 @@ module gctp_veto_partition #(
   end
 
   // SOURCES KNOWN BEFORE THE DECISION
-  wire [GCTP_VETO_SRCS-1:0] early_src;
+  wire [GCTP_VETO_SRCS-1:0] early_source;
 
-  assign early_src[GCTP_VETO_BUSY] = |(busy_sample & busy_mask);
-  assign early_src[GCTP_VETO_READOUT] = 1'b0;
-  assign early_src[GCTP_VETO_DEADTIME] = (since_reg <= {1'b0, deadtime});
-  assign early_src[GCTP_VETO_BUCKET] = |(bucket_full & bucket_mask);
-  assign early_src[GCTP_VETO_ECR_GUARD] = dec_ecr_guard & ecr_guard_en;
-  assign early_src[GCTP_VETO_ONDEMAND] = ondemand_sample;
-  assign early_src[GCTP_VETO_ORBIT] = dec_orbit_busy & orbit_busy_en;
+  assign early_source[GCTP_VETO_BUSY] = |(busy_sample & busy_mask);
+  assign early_source[GCTP_VETO_READOUT] = 1'b0;
+  assign early_source[GCTP_VETO_DEADTIME] = (since_reg <= {1'b0, deadtime});
+  assign early_source[GCTP_VETO_BUCKET] = |(bucket_full & bucket_mask);
+  assign early_source[GCTP_VETO_ECR_GUARD] = dec_ecr_guard & ecr_guard_en;
+  assign early_source[GCTP_VETO_ONDEMAND] = ondemand_sample;
+  assign early_source[GCTP_VETO_ORBIT] = dec_orbit_busy & orbit_busy_en;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      early_src_reg <= {GCTP_VETO_SRCS{1'b0}};
+      early_source_reg <= {GCTP_VETO_SRCS{1'b0}};
     end else if (source_stage) begin
-      early_src_reg <= early_src;
+      early_source_reg <= early_source;
     end
   end
 
   // DECISION
-  wire [GCTP_VETO_SRCS-1:0] src = early_src_reg |
+  wire [GCTP_VETO_SRCS-1:0] source = early_source_reg |
       ({{(GCTP_VETO_SRCS - 1) {1'b0}}, readout_busy & readout_busy_en} << GCTP_VETO_READOUT);
-  wire veto = |src;
+  wire veto = |source;
   wire l1a = dec_valid & tap_or & ~veto;
 
   always @(posedge clk) begin
@@ -155,13 +155,13 @@ module gctp_veto_partition #(
       ttype_reg <= {GCTP_TTYPE_W{1'b0}};
       tap_or_reg <= 1'b0;
       veto_reg <= 1'b0;
-      src_reg <= {GCTP_VETO_SRCS{1'b0}};
+      source_reg <= {GCTP_VETO_SRCS{1'b0}};
     end else if (decide) begin
       l1a_reg <= l1a;
       ttype_reg <= l1a ? tap_ttype : {GCTP_TTYPE_W{1'b0}};
       tap_or_reg <= dec_valid & tap_or;
       veto_reg <= dec_valid & veto;
-      src_reg <= dec_valid ? src : {GCTP_VETO_SRCS{1'b0}};
+      source_reg <= dec_valid ? source : {GCTP_VETO_SRCS{1'b0}};
     end
   end
 
@@ -196,6 +196,6 @@ module gctp_veto_partition #(
   assign res_ttype = ttype_reg;
   assign res_tap_or = tap_or_reg;
   assign res_veto = veto_reg;
-  assign res_veto_src = src_reg;
+  assign res_veto_src = source_reg;
 
 endmodule

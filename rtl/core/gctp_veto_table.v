@@ -67,15 +67,15 @@ module gctp_veto_table #(
   end
 
   // HOST PIPELINE
-  reg req_reg;
+  reg request_reg;
   reg busy_reg;
   reg write_reg;
   reg bad_reg;
   reg [GCTP_SLOT_W-1:0] slot_reg;
   reg [LANE_W-1:0] lane_reg;
-  reg [GCTP_PART_W-1:0] wpart_reg;
-  reg wenable_reg;
-  reg [GCTP_TTYPE_W-1:0] wttype_reg;
+  reg [GCTP_PART_W-1:0] write_part_reg;
+  reg write_enable_reg;
+  reg [GCTP_TTYPE_W-1:0] write_ttype_reg;
   reg ack_reg;
   reg err_reg;
   reg [31:0] rdata_reg;
@@ -84,34 +84,34 @@ module gctp_veto_table #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_reg  <= 1'b0;
+      request_reg <= 1'b0;
       busy_reg <= 1'b0;
-      ack_reg  <= 1'b0;
-      err_reg  <= 1'b0;
+      ack_reg <= 1'b0;
+      err_reg <= 1'b0;
     end else begin
-      req_reg  <= host_start;
+      request_reg <= host_start;
       busy_reg <= (busy_reg | host_start) & ~ack_reg;
-      ack_reg  <= req_reg;
-      err_reg  <= req_reg & bad_reg;
+      ack_reg <= request_reg;
+      err_reg <= request_reg & bad_reg;
     end
   end
 
   always @(posedge clk) begin
     if (host_start) begin
-      write_reg   <= host_write;
-      bad_reg     <= ~host_region_ok | ({1'b0, host_item} >= ITEMS_INDEX);
-      slot_reg    <= host_slot;
-      lane_reg    <= host_lane_full[LANE_W-1:0];
-      wpart_reg   <= host_wdata[FIELD_PART_LO+:GCTP_PART_W];
-      wenable_reg <= host_wdata[FIELD_ENABLE];
-      wttype_reg  <= host_wdata[FIELD_TTYPE_LO+:GCTP_TTYPE_W];
+      write_reg        <= host_write;
+      bad_reg          <= ~host_region_ok | ({1'b0, host_item} >= ITEMS_INDEX);
+      slot_reg         <= host_slot;
+      lane_reg         <= host_lane_full[LANE_W-1:0];
+      write_part_reg   <= host_wdata[FIELD_PART_LO+:GCTP_PART_W];
+      write_enable_reg <= host_wdata[FIELD_ENABLE];
+      write_ttype_reg  <= host_wdata[FIELD_TTYPE_LO+:GCTP_TTYPE_W];
     end
   end
 
   // ROWS
   wire [3:0] host_row = {shadow_bank, slot_reg};
-  wire host_write_now = req_reg & write_reg & ~bad_reg;
-  wire host_read_now = req_reg & ~write_reg & ~bad_reg;
+  wire host_write_now = request_reg & write_reg & ~bad_reg;
+  wire host_read_now = request_reg & ~write_reg & ~bad_reg;
   wire [ROWS*LANES-1:0] enable_flat;
   wire [ROWS*GCTP_PART_W*LANES-1:0] part_flat;
   wire [ROWS*GCTP_TTYPE_W*LANES-1:0] ttype_flat;
@@ -128,14 +128,14 @@ module gctp_veto_table #(
         if (!rst_n) begin
           enable_reg <= {LANES{1'b0}};
         end else if (row_write) begin
-          enable_reg[lane_reg] <= wenable_reg;
+          enable_reg[lane_reg] <= write_enable_reg;
         end
       end
 
       always @(posedge clk) begin
         if (row_write) begin
-          part_reg[GCTP_PART_W*lane_reg+:GCTP_PART_W] <= wpart_reg;
-          ttype_reg[GCTP_TTYPE_W*lane_reg+:GCTP_TTYPE_W] <= wttype_reg;
+          part_reg[GCTP_PART_W*lane_reg+:GCTP_PART_W] <= write_part_reg;
+          ttype_reg[GCTP_TTYPE_W*lane_reg+:GCTP_TTYPE_W] <= write_ttype_reg;
         end
       end
 
@@ -159,7 +159,7 @@ module gctp_veto_table #(
       rdata_reg[FIELD_PART_LO+:GCTP_PART_W] <= host_part[GCTP_PART_W*lane_reg+:GCTP_PART_W];
       rdata_reg[FIELD_ENABLE] <= host_enable[lane_reg];
       rdata_reg[FIELD_TTYPE_LO+:GCTP_TTYPE_W] <= host_ttype[GCTP_TTYPE_W*lane_reg+:GCTP_TTYPE_W];
-    end else if (req_reg) begin
+    end else if (request_reg) begin
       rdata_reg <= 32'd0;
     end
   end

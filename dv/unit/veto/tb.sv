@@ -1,9 +1,19 @@
 // Veto unit test against a model of the veto rules written from the specification.
 module tb;
 
+`ifdef VETO_STANDALONE
+  localparam int ITEMS = 256;
+  localparam int PARTS = 1;
+  localparam int BUSY = 8;
+`elsif VETO_FORMAL
+  localparam int ITEMS = 16;
+  localparam int PARTS = 2;
+  localparam int BUSY = 2;
+`else
   localparam int ITEMS = 256;
   localparam int PARTS = 4;
   localparam int BUSY = 8;
+`endif
   localparam int LANES = ITEMS / 8;
   localparam int SRCS = 7;
   localparam int RING = 64;
@@ -667,7 +677,7 @@ module tb;
     shadow[1].deadtime = 1;
     shadow[2].deadtime = 2;
     shadow[3].deadtime = 5;
-    force_pct = '{100, 100, 100, 100};
+    force_pct = '{default: 100};
     swap_now(7'b0000001, xb);
     record_on = 1;
     clear_records();
@@ -740,7 +750,7 @@ module tb;
     shadow[1].busy_mask = 8'b0000_0000;
     shadow[2].busy_mask = 8'b0000_0010;
     shadow[3].busy_mask = 8'b1111_1111;
-    force_pct = '{100, 100, 100, 100};
+    force_pct = '{default: 100};
     busy_in = '0;
     swap_now(7'b0000001, xb);
     record_on = 1;
@@ -792,7 +802,7 @@ module tb;
     shadow[1].orbit_en = 1;
     shadow[2].readout_en = 1;
     shadow[3].ecr_en = 0;
-    force_pct = '{100, 100, 100, 100};
+    force_pct = '{default: 100};
     ecr_pct = 30;
     orbit_pct = 30;
     swap_now(7'b0000001, xb);
@@ -848,12 +858,12 @@ module tb;
     shadow[3].window = '{100, 7, 40, 64};
     shadow[3].bucket_mask = 4'b1110;
     // no TAP until every earlier token has leaked, then a TAP on every event
-    force_pct = '{0, 0, 0, 0};
+    force_pct = '{default: 0};
     force_at.delete();
     swap_now(7'b0000001, xb);
     wait_crossings(4000);
     x0 = crossing_now() + 2;
-    force_pct = '{100, 100, 100, 100};
+    force_pct = '{default: 100};
     record_on = 1;
     clear_records();
     wait_until_crossing(x0 + 8050);
@@ -903,6 +913,73 @@ module tb;
     record_on = 0;
   endtask
 
+  task automatic section_bucket_change();
+    int xb;
+    int x0;
+    int first[PARTS];
+    $display("[veto] bucket settings changed at boundaries with tokens kept, and W = 1");
+    for (int q = 0; q < PARTS; q++) shadow[q] = zero_cfg();
+    shadow[0].limit = '{4, 0, 0, 0};
+    shadow[0].window = '{1000, 0, 0, 0};
+    shadow[0].bucket_mask = 4'b0001;
+    shadow[1].limit = '{0, 1, 0, 0};
+    shadow[1].window = '{0, 1, 0, 0};
+    shadow[1].bucket_mask = 4'b0010;
+    shadow[2].limit = '{0, 0, 3, 0};
+    shadow[2].window = '{0, 0, 50, 0};
+    shadow[2].bucket_mask = 4'b0100;
+    // tokens counted while the bucket is masked out
+    shadow[3].limit = '{2, 0, 0, 0};
+    shadow[3].window = '{20, 0, 0, 0};
+    shadow[3].bucket_mask = 4'b0000;
+    force_pct = '{default: 0};
+    swap_now(7'b0000001, xb);
+    wait_crossings(1100);
+    x0 = crossing_now() + 2;
+    force_pct = '{default: 100};
+    record_on = 1;
+    clear_records();
+    wait_until_crossing(x0 + 30);
+    for (int q = 0; q < PARTS; q++) begin
+      first[q] = -1;
+      for (int x = x0 - 2; x < x0 + 3 && first[q] < 0; x++) begin
+        if (got_l1a.exists(x) && got_l1a[x][q]) first[q] = x;
+      end
+      checks++;
+      if (first[q] < 0) fail($sformatf("bucket change: partition %0d never fired", q));
+    end
+    for (int x = first[0]; x < first[0] + 25; x++) expect_l1a(0, x, x < first[0] + 4, "N 4");
+    for (int x = first[1]; x < first[1] + 25; x++) expect_l1a(1, x, 1, "W 1 is never full");
+    for (int x = first[2]; x < first[2] + 25; x++) expect_l1a(2, x, x < first[2] + 3, "N 3");
+    for (int x = first[3]; x < first[3] + 25; x++) expect_l1a(3, x, 1, "masked bucket");
+
+    // limit lowered below the live tokens, window shortened, full bucket selected
+    shadow[0].limit[0] = 2;
+    shadow[2].window[2] = 2;
+    shadow[3].bucket_mask = 4'b0001;
+    boundary_at(7'b0000001, xb);
+    wait_until_crossing(xb + 25);
+    for (int x = xb; x < xb + 21; x++) begin
+      expect_l1a(0, x, 0, "N 4 lowered to 2 with four live tokens");
+      expect_l1a(1, x, 1, "W 1 after the boundary");
+      expect_l1a(2, x, 1, "W 50 shortened to 2");
+    end
+    for (int x = xb; x < xb + 18; x++) expect_l1a(3, x, 0, "selected bucket already full");
+    expect_l1a(3, xb + 18, 1, "second newest token leaked");
+    expect_l1a(3, xb + 19, 1, "newest old token leaked");
+    expect_l1a(3, xb + 20, 0, "full again");
+
+    // limit raised above the live tokens
+    shadow[0].limit[0] = 32;
+    boundary_at(7'b0000001, xb);
+    wait_until_crossing(xb + 35);
+    checks++;
+    if (xb + 28 >= first[0] + 1000) fail("bucket change: the first tokens leaked too early");
+    for (int x = xb; x < xb + 28; x++) expect_l1a(0, x, 1, "N 32 with four tokens kept");
+    expect_l1a(0, xb + 28, 0, "N 32 full");
+    record_on = 0;
+  endtask
+
   task automatic section_long();
     int xb;
     int x0;
@@ -919,7 +996,7 @@ module tb;
     shadow[3].limit = '{2, 0, 0, 0};
     shadow[3].window = '{65535, 0, 0, 0};
     shadow[3].bucket_mask = 4'b0001;
-    force_pct = '{0, 0, 0, 0};
+    force_pct = '{default: 0};
     swap_now(7'b0000001, xb);
     record_on = 1;
     clear_records();
@@ -929,7 +1006,8 @@ module tb;
     force_at[x0+gap] = 4'b1000;
     force_at[x0+gap+1] = 4'b1000;
     force_at[x0+gap+2] = 4'b1000;
-    force_pct = '{100, 100, 100, 0};
+    force_pct = '{default: 100};
+    force_pct[PARTS-1] = 0;
     wait_until_crossing(x0 + gap + 12);
     for (int q = 0; q < 3; q++) begin
       int first = -1;
@@ -1067,13 +1145,18 @@ module tb;
     end
 
     if (long_run) begin
+      if (PARTS != 4) $fatal(1, "the long sections need four partitions");
       section_long();
     end else begin
-      section_deadtime();
-      section_items();
-      section_busy();
-      section_sources();
-      section_buckets();
+      // the directed sections use four partitions; other builds run the random sections only
+      if (PARTS == 4) begin
+        section_deadtime();
+        section_items();
+        section_busy();
+        section_sources();
+        section_buckets();
+        section_bucket_change();
+      end
       section_random(3000);
       section_reset(10);  // slot 7 at cycle 17, the earliest
       program_table(80, 4'b1111);

@@ -1,5 +1,5 @@
-// Formal harness of the veto unit at the formal build size, with its own model of the veto rules.
-module veto_formal (
+// Bounded proof harness of the veto unit at the formal build size.
+module gctp_veto_formal (
     input logic clk,
 
     // FREE INPUTS

@@ -1,0 +1,2 @@
++define+VETO_FORMAL
+-f dv/unit/veto/files.f

@@ -1,0 +1,2 @@
++define+VETO_STANDALONE
+-f dv/unit/veto/files.f
