@@ -23,7 +23,7 @@ Plan review
      - Each table RAM has its own host phases (specification, Host phases); flop tables take host
        writes in any phase.
      - ``matrix`` and ``bunch_group`` unit tests (host writes at full rate while the path runs),
-       top-level ``shadow_rewrite``
+       ``top_shadow_rewrite``
    * - Counter banks have no spare cycle for reads of the open set, so a read never returns or a
        front counter wraps.
      - serious
@@ -37,7 +37,8 @@ Plan review
    * - Bucket time stamps taken from the wrapping crossing number leak at the wrong time or never.
      - serious
      - Stamps from a free-running 17-bit count of event crossings.
-     - ``veto`` unit test (N = 1 and 2 at W = 4,000 and 65,535), veto proof, top-level ``buckets``
+     - ``veto`` and ``veto_long`` unit tests (N = 1 and 2 at W = 4,000 and 65,535), the veto proof
+       (``make formal``), ``top_buckets``, ``top_long_windows``
    * - The first orbit of a histogram set assumes every bin is visited, so a re-lock or reset leaves
        stale bins.
      - serious
@@ -67,7 +68,8 @@ Plan review
    * - Aligner delay 0 is undefined for a word arriving after the read phase.
      - lesser
      - A word arriving in crossing c is presented at c+1+delay.
-     - ``aligner`` unit test (words at every phase, delays 0 and 63), top-level ``latency``
+     - ``aligner`` unit test (words at every phase, delays 0 and 63), ``top_latency``,
+       ``top_aligner``
    * - Histogram source changes take effect at once and mix two sources in a block.
      - lesser
      - Channel selections are in the HISTOGRAM group.
@@ -98,7 +100,7 @@ Second reading
      - The boundary and every swap are decided at crossing ORBIT-3, before the read for crossing 0;
        later requests, arms and releases wait an orbit; the host hold window keeps them out of the
        decision cycle.
-     - top-level ``late_release``, ``timing`` unit test (request near the decision)
+     - ``top_late_release``, ``timing`` unit test (close request in the cycles around the decision)
    * - A calibration grant drives one calibration input shared by all partitions, so other
        partitions fire.
      - serious
