@@ -186,7 +186,8 @@ first word is kept.
 Presenting a word for event crossing n, the aligner checks:
 
 - *Missing*: no word was captured in crossing n - 1 - d, or that crossing was before the last reset
-  or before the phase lock. Words that arrive before the phase lock are ignored. A missing word
+  or before the phase lock. Words that arrive before the phase lock, or in the cycle of the first
+strobe, are ignored. A missing word
   presents zero bits whatever the error mask.
 - The event of the crossing lock is checked against crossing number 0.
 - *Tag*: the tag must equal (n + ``ALIGN_CFG.tag_offset``) mod ORBIT, where n is the event crossing
@@ -341,9 +342,9 @@ Veto sources of partition q, each exported per crossing for counting:
 *Busy sampling.* The 32 ``busy_in`` inputs are asynchronous. Each passes a two-flop synchronizer and
 the synchronized value is sampled at phase 0 of every locked crossing. The sample taken in local
 crossing c vetoes the decision of event c - 2, which is made in crossing c. The input level that the
-sample sees is the level two core cycles before that phase 0 (phase 8 of crossing c - 1). So a busy
-that rises in phases 0 to 8 of the decision crossing of event n does not veto event n and does veto
-event n + 1, and one that rises in phase 9 of that crossing first vetoes event n + 2.
+sample sees is the input as taken by the clock edge that ends phase 8 of crossing c - 1. So a busy
+that rises before that edge in the decision crossing of event n (in phases 0 to 8) does not veto
+event n and does veto event n + 1, and one that rises after it (in phase 9) first vetoes event n + 2.
 
 *Leaky buckets.* Partition q has four buckets with a limit N (1 to 32) and a window W (1 to 65,535
 crossings) in ``PART_BUCKET``. A limit or window of 0 disables the bucket (never full), and a limit of
@@ -455,8 +456,8 @@ is cleared. At the boundary:
 
 *Host hold window.* Once the crossing counter is locked, the hold window covers the local crossings
 numbered ORBIT - 4 to ORBIT - 1 and 0 to 5 of every orbit, the first six crossings after the lock
-included. Writes to shadowed registers (also ``HIST_SEL``), to tables, to ``LB_ARM`` and to ``LB_CMD``
-are held in the window, and so are table reads. The control port checks the window in the cycle
+included. Writes to shadowed registers (also ``HIST_SEL`` and ``PS_SEED``), to tables, to ``LB_ARM`` and
+to ``LB_CMD`` are held in the window, and so are table reads. The control port checks the window in the cycle
 before it carries out an access: the cycle before ``BVALID`` rises for a register write, the cycle
 before the table access starts for a table access. A held access is carried out after the window. So
 a register write can still take effect in phase 0 of crossing ORBIT - 4, and a held one takes effect

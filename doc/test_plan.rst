@@ -45,10 +45,10 @@ that are read at phase 0 (``BCR_CTRL``, ``ECR_CTRL``, ``PART_ONDEMAND``) are sta
 that they land inside a crossing.
 
 Every stimulus goes into ``stim.log`` with the clock edge at which the DUT samples it, and every
-timing word into ``out.log``. Control writes are logged with the cycle they were taken in and the
-cycle ``BVALID`` was first seen, reads with the data and response. Resets of each domain and the
-accesses aborted by them are logged too. The simulation stops with an error when a testbench check
-fails or the scenario runs past its cycle limit.
+timing word and every change of ``irq`` into ``out.log``. Control writes are logged with the cycle
+they were taken in and the cycle ``BVALID`` was first seen, reads with the data and response.
+Resets of each domain and the accesses aborted by them are logged too. The simulation stops with an
+error when a testbench check fails or the scenario runs past its cycle limit.
 
 Reference model
 ---------------
@@ -63,17 +63,23 @@ crossing from the phase lock after each core reset:
 - aligner capture, delay, tag, parity, missing and overrun, error mask and bit masks;
 - random and periodic generators, calibration arbiter, terms, items and bunch groups;
 - prescaler in both modes (bit-exact lanes and cuts), veto sources, L1A, TAV, trigger type, BCR, ECR
-  with its guard window, and L1ID.
+  with its guard window, and L1ID;
+- the sticky flags of ``STATUS`` and ``ALIGN_ERRFLAGS`` with their W1C clears, and ``irq``.
 
 It checks every timing word of every crossing (port, field and crossing are printed for each
 mismatch, and all of them go to ``mismatches.txt``), the position of ``m_tw_valid``, the responses
-and read data of the control port, and that held accesses complete outside the host hold window.
-Reads of registers that move with time (counters, ``L1ID``, block status) are accepted within the
-few crossings in which the value can change. The model also writes the per-block counters of the
-counter map (TBP, TAP and TAV per item, L1A and veto-source crossings per partition) and both
-dead-time correction factors to ``counters.json`` for the counter engine, which is not built yet.
-Each scenario has cover goals in the model that must be reached, and any unparsed log line fails the
-run.
+and read data of the control port, and the host hold window. Reads of registers that move with time
+(counters, ``L1ID``, block status) are accepted within the few crossings in which the value can
+change. ``STATUS`` and ``ALIGN_ERRFLAGS`` are checked bit by bit wherever the model knows the bit,
+and ``irq`` (logged by the testbench at every change) is compared with ``STATUS`` AND ``IRQ_MASK``
+in every cycle where the model knows that value.
+
+The model also writes the per-block counters of the counter map to ``counters.json`` for the counter
+engine, which is not built yet: TBP, TAP and TAV per item, inputs, busy inputs by the decision
+sample of each event, and per partition the L1As and the events with a TAP, with any veto and with
+each veto source. For every item with a TAP it adds both dead-time correction factors, from the item
+counts and from the per-bunch dead-time. Each scenario has cover goals in the model that must be
+reached, and any unparsed log line fails the run.
 
 ``dv/model/test_model.py`` checks the model itself on small hand-made stimuli whose expected results
 were worked out by hand.
@@ -133,8 +139,8 @@ Tests
    * - ``top_busy_edge``
      - busy pulses of 1 to 12 cycles starting at every phase around the decision crossing
      - 50 busy vetoes
-     - sample at phase 0 sees the level at phase 8 of the crossing before; busy rising on the
-       decision crossing of event n vetoes n + 1
+     - sample at phase 0 sees the level at phase 8 of the crossing before; busy rising in phases 0
+       to 7 of the decision crossing of event n vetoes n + 1, in phase 8 or 9 first n + 2
    * - ``top_ecr_guard``
      - periodic ECRs, a requested ECR near crossing 0, a guard window running past the orbit end,
        ``L1ID`` read around the ECR
@@ -146,27 +152,37 @@ Tests
      - L1A on the ECR crossing gets the new ECR count; first event of a block uses the new bank
    * - ``top_orbit_errors``
      - a missing pulse, an early pulse, a pulse moved by 700 crossings (re-lock after two orbits),
-       an early pulse while a boundary is decided
-     - each error kind, one re-lock, one refused re-lock, 100 orbit-busy vetoes
-     - flywheel, candidate, orbit-error busy, predictions after a re-lock
+       an early pulse while a boundary is decided; after each, ``STATUS``, ``ALIGN_ERRFLAGS`` and
+       the aligner counters read, some flags cleared and read again, ``IRQ_MASK`` changed once
+       while a flag is set
+     - each error kind, one re-lock, one refused re-lock, 100 orbit-busy vetoes; 10 exact
+       ``STATUS`` reads with bits 0 to 5 seen set, 6 exact ``ALIGN_ERRFLAGS`` reads, 1,000 cycles
+       of ``irq`` checked high and low
+     - flywheel, candidate, orbit-error busy, predictions after a re-lock, sticky flags, W1C,
+       ``irq``
    * - ``top_swap_all``
      - two random configurations, each swapped with every group; register and read-back checks
      - 2 swaps of all groups
      - every table flips and REGS copies at one boundary; unmapped and read-only accesses
    * - ``top_shadow_rewrite``
      - every shadow table and ``HIST_SEL`` rewritten back to back in random order while the trigger
-       path runs, then swapped
-     - 5,000 table writes
-     - host phases never disturb trigger reads; shadow writes invisible until the swap
+       path runs; in two orbits, seed, ``HIST_SEL`` and map writes and table reads back to back
+       across both edges of the hold window at a random phase; then swapped
+     - 5,000 table writes, 4 held accesses, 4 accesses taken in at the start edge of the window
+     - host phases never disturb trigger reads; shadow writes invisible until the swap; host hold
+       window and its edges; ``PS_SEED`` and ``HIST_SEL`` read back as written
    * - ``top_late_release``
      - release written at ORBIT-2 with a bunch-group swap armed
      - one waiting decision
      - the boundary waits an orbit; crossings 0 and 1 of that orbit use the old map
    * - ``top_aligner``
      - delays, offsets, error masks and bit masks with injected tag, parity, missing and overrun
-       errors; error counters read; delays changed at a swap
-     - 100 counter reads checked, 5 overruns
-     - aligner rules and counters
+       errors; error counters read; delays changed at a swap. Five times the errors stop for 80
+       crossings, so that the counters, ``ALIGN_ERRFLAGS`` and ``STATUS`` are read at known
+       values, and flags are cleared per bit and read again
+     - 100 counter reads checked, 5 overruns, 150 exact counter fields, 6 exact reads of each flag
+       register, 1,000 cycles of ``irq`` checked high and low
+     - aligner rules, counters and flags
    * - ``top_random``
      - random configurations reloaded with random groups, automatic blocks, ECRs, on-demand busy,
        random busy and generators, link errors, read-backs, a reference reset and a core reset in
@@ -189,9 +205,22 @@ Where the specification leaves a choice, the model takes these readings:
 
 - A write takes effect for phase-0 logic when ``BVALID`` is first high in that cycle or before, and
   the phase-0 cycle is the cycle in which ``bc_strobe`` is high.
-- A missing word presents zero data, also without the error mask.
-- ``PS_SEED`` and ``HIST_SEL`` are tables with two banks, like the other members of their groups.
-- Tag checks and periodic generators of the lock crossing itself have no prediction; the model accepts
-  either outcome for the tag error counts of that crossing.
-- A close request, arm or release that completes inside the hold window is an error, and so is any
-  held access that is answered inside it, even when it was taken in before the window.
+- The control port sees the hold window from phase 1 of crossing ORBIT-4 to phase 0 of crossing 6
+  (from phase 1 of the lock crossing in the first orbit). A register write takes effect three
+  cycles after it starts, so no write to a shadowed register, ``LB_ARM`` or ``LB_CMD`` may take
+  effect inside the window after phase 3 of crossing ORBIT-4; a held write may take effect as soon
+  as the window has passed. When a table access starts after it is taken in is not
+  visible: one taken in from phase 2 of crossing ORBIT-4 on must be answered after the window, one
+  taken in more than a crossing before the window must be answered within two crossings, and one
+  in between may be either. Every table access takes at most two crossings and six cycles outside
+  the window.
+- ``PS_SEED`` writes are held like those of the other shadowed registers.
+- A ``STATUS`` or ``ALIGN_ERRFLAGS`` bit is set somewhere in a span around its event: an orbit
+  error, a re-lock, a waiting decision or a phase error within three crossings from its cycle, an
+  aligner error of event n from crossing n - 2 to n + 3, an overrun within three crossings from its
+  word, ``block_closed`` from a crossing before the boundary to three after. Where such a span is
+  open or straddles the last clear, the bit is not checked. ``freq_done`` is never checked, because
+  the frequency meter is not modelled, and ``readout_overflow`` must read 0. ``irq`` may follow a
+  change of ``STATUS`` or ``IRQ_MASK`` by up to three cycles.
+- The dead-time correction factor from per-bunch dead-time takes N as the number of orbits that
+  started in the block.

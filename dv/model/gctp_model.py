@@ -17,6 +17,25 @@ DECIDE_BEFORE = 3
 SEED_ZERO_FIX = 0x6B8B4567
 M32 = 0xFFFFFFFF
 TABLE_SLACK = 6  # cycles allowed on top of two crossings for a table access
+ACCESS_LIMIT = 2 * PHASES + TABLE_SLACK
+REG_WRITE_START = 3  # a register write takes effect three cycles after it starts
+STATUS_LAG = 3  # crossings from an event to the latest cycle its STATUS bit may be set
+ALIGN_LEAD = 2  # crossings before the event its aligner error may already be flagged
+IRQ_LAG = 3  # cycles from a STATUS or IRQ_MASK change to irq
+RESET_SETTLE = 5
+
+# STATUS bits
+STATUS_BITS = 9
+ST_PHASE_ERROR = 0
+ST_EARLY_ORBIT = 1
+ST_MISSING_ORBIT = 2
+ST_RELOCK = 3
+ST_ALIGN_ERROR = 4
+ST_BLOCK_CLOSED = 5
+ST_BOUNDARY_WAITING = 6
+ST_READOUT_OVERFLOW = 7
+ST_FREQ_DONE = 8  # the frequency meter is not modelled, so this bit is never checked
+UNKNOWN = 2
 CHUNK = 2048
 
 
@@ -99,6 +118,7 @@ class Stimulus:
         self.end = None
         self.tw = []
         self.twx = []
+        self.irq = []
         self.bad_lines = []
 
 
@@ -160,6 +180,9 @@ def parse_logs(stim_path, out_path):
                     st.tw.append((int(fields[1]), int(fields[2], 16)))
                 elif fields[0] == "TWX" and len(fields) == 2:
                     st.twx.append(int(fields[1]))
+                elif fields[0] == "Q" and len(fields) == 3:
+                    st.irq.append((int(fields[1]),
+                                   None if fields[2].lower() == "x" else int(fields[2])))
                 else:
                     raise ValueError(fields[0])
             except (ValueError, IndexError):
@@ -218,7 +241,7 @@ class BlockConfig:
 
 
 TRIGGER_TABLES = ("TERM_SELECT", "TERM_TABLE", "ITEM_TERMS", "ITEM_ENABLE", "ITEM_BGMASK",
-                  "ITEM_OUTPUT", "ITEM_PRESCALE", "ITEM_PSMODE", "PS_SEED", "BUNCH_GROUP")
+                  "ITEM_OUTPUT", "ITEM_PRESCALE", "ITEM_PSMODE", "BUNCH_GROUP")
 
 
 class Model:
@@ -345,7 +368,9 @@ class Model:
         self._veto_pass()
         self._counters()
         self._compare(seg, tw_used)
+        self._status_timelines(seg)
         self._check_status_reads()
+        self._check_irq(seg)
         self._check_hold(seg)
 
     def _segment_without_lock(self, seg, tw_used):
@@ -364,6 +389,7 @@ class Model:
         present[((s[~off] - seg.t0) // PHASES)] = True
         late = np.nonzero(~present)[0]
         self.phase_error_crossings = np.concatenate([(s[off] - seg.t0) // PHASES, late])
+        self.phase_error_cycles = np.concatenate([s[off], seg.t0 + PHASES * late])
         if len(self.phase_error_crossings):
             self.bump("phase_errors", len(self.phase_error_crossings))
 
@@ -375,6 +401,7 @@ class Model:
         self.cap_tag = np.zeros((IN_PORTS, K), dtype=np.uint32)
         self.cap_par = np.zeros((IN_PORTS, K), dtype=np.uint32)
         self.overrun_at = [[] for _ in range(IN_PORTS)]
+        self.overrun_cycles = [np.zeros(0, dtype=np.int64) for _ in range(IN_PORTS)]
         for p in range(IN_PORTS):
             words = self.words_by_port[p]
             if len(words) == 0:
@@ -386,6 +413,7 @@ class Model:
             first = np.ones(len(c), dtype=bool)
             first[1:] = c[1:] != c[:-1]
             self.overrun_at[p] = c[~first].tolist()
+            self.overrun_cycles[p] = w["cycle"][~first].astype(np.int64)
             cf = c[first]
             self.cap_valid[p, cf] = True
             self.cap_data[p, cf] = w["data"][first]
@@ -432,15 +460,15 @@ class Model:
             self.banks.write(spec, entry, w["data"])
             held = True
             self.bump("table_writes")
-            if spec.name in rm.HELD_TABLE_RAMS:
-                self._table_latency(w, "write")
+            self._table_latency(w, "write")
         else:
             reg = dec[1]
             old, new, data = self.regs.write(reg, w["data"], w["strb"])
             held = reg.kind == rm.SHADOW or reg.name in ("LB_ARM", "LB_CMD")
             self._register_side_effects(reg, old, new, data, w)
         if held:
-            self.held_accesses.append((w["time"], w["issue"], "write 0x%05x" % addr))
+            self.held_accesses.append((w["time"], w["issue"], "write 0x%05x" % addr,
+                                       dec[0] == "reg"))
 
     def _register_side_effects(self, reg, old, new, data, w):
         if reg.name == "BCR_CTRL" and data >> 17 & 1:
@@ -457,6 +485,10 @@ class Model:
             if data & 2 and self.unreleased:
                 self.unreleased = False
             self.regs.value[reg.addr] = 0
+        elif reg.name in ("STATUS", "ALIGN_ERRFLAGS"):
+            self.clears[reg.name].append((w["time"], data & reg.mask))
+        elif reg.name == "IRQ_MASK":
+            self.irq_mask_changes.append((w["time"], new))
         if reg.name in ("BCR_CTRL", "ECR_CTRL", "PART_ONDEMAND", "TIM_CTRL", "ECR_PERIOD"):
             self._near_phase_zero(w, reg.name)
 
@@ -495,9 +527,8 @@ class Model:
             return
         if dec[0] == "table":
             spec, entry = dec[1], dec[2]
-            self.held_accesses.append((r["time"], r["issue"], "read 0x%05x" % addr))
-            if spec.name in rm.HELD_TABLE_RAMS:
-                self._table_latency(r, "read")
+            self.held_accesses.append((r["time"], r["issue"], "read 0x%05x" % addr, False))
+            self._table_latency(r, "read")
             expect = self.banks.read(spec, entry)
             if expect is not None:
                 self._check_read(r, expect, spec.name)
@@ -561,6 +592,11 @@ class Model:
         self.held_accesses = []
         self.table_accesses = []
         self.status_reads = []
+        self.clears = {"STATUS": [], "ALIGN_ERRFLAGS": []}
+        self.irq_mask_changes = [(seg.start, 0)]
+        self.status_sets = {bit: [] for bit in range(STATUS_BITS)}
+        for cycle in self.phase_error_cycles:
+            self._status_set(ST_PHASE_ERROR, int(cycle))
         self.bcr_request = False
         self.ecr_request = [False] * PARTS
         self.ecr_count = [0] * PARTS
@@ -618,6 +654,7 @@ class Model:
                         if self.unreleased:
                             self.waiting = True
                             self.bump("boundary_waits")
+                            self._status_set(ST_BOUNDARY_WAITING, tp)
                         else:
                             self.decided = True
                             self.waiting = False
@@ -636,10 +673,12 @@ class Model:
                         missing += 1
                         error = True
                         self.bump("missing_orbits")
+                        self._status_set(ST_MISSING_ORBIT, tp)
                 elif pulse:
                     early += 1
                     error = True
                     self.bump("early_orbits")
+                    self._status_set(ST_EARLY_ORBIT, tp)
                     if cand is not None and cand[0] == x and k - cand[2] == ORBIT:
                         cand = (x, cand[1] + 1, k)
                     else:
@@ -651,6 +690,7 @@ class Model:
                         else:
                             relocks += 1
                             self.bump("relocks")
+                            self._status_set(ST_RELOCK, tp)
                             x = 0
                             cand = None
                 if x == 0:
@@ -663,6 +703,7 @@ class Model:
                         orbits_in_block = 1
                         self.unreleased = True
                         self._boundary(k, block_number, orbit_number, latched)
+                        self._status_set(ST_BLOCK_CLOSED, tp - PHASES)
                         latched = 0
                     else:
                         orbits_in_block += 1
@@ -764,8 +805,9 @@ class Model:
         for g in rm.TABLE_GROUPS:
             if latched >> g & 1:
                 self.banks.flip(g)
-        if latched >> rm.GRP_REGS & 1:
-            self.regs.copy_to_active()
+        for g in rm.REGISTER_GROUPS:
+            if latched >> g & 1:
+                self.regs.copy_to_active(g)
         self.bump("boundaries")
         self.bump("swaps_with_groups_%02x" % latched)
         self._open_block(k, number, orbit_number, latched)
@@ -933,7 +975,7 @@ class Model:
             valid = self.cap_valid[p, jj] & ~before
             data = np.where(valid, self.cap_data[p, jj], 0).astype(np.uint32)
             tag = self.cap_tag[p, jj].astype(np.int64)
-            number = self.pred1[ks]
+            number = np.where(ks == self.lock, 0, self.pred1[ks])
             tag_err = valid & (number >= 0) & (tag != (number + offset) % ORBIT)
             v64 = (self.cap_data[p, jj].astype(np.uint64)
                    | (self.cap_tag[p, jj].astype(np.uint64) << np.uint64(32))
@@ -947,7 +989,7 @@ class Model:
             self.align_err[0, p, ks] = miss
             self.align_err[1, p, ks] = tag_err
             self.align_err[2, p, ks] = par_err
-            self.align_undefined[p, ks] = before | (number < 0)
+            self.align_undefined[p, ks] = number < 0
             bits = ((data[:, None] >> np.arange(32, dtype=np.uint32)[None, :]) & 1).astype(bool)
             inputs[:, 32 * p:32 * p + 32] = bits
 
@@ -1032,9 +1074,8 @@ class Model:
             if rsel.any() and tbp[:, rsel].any():
                 if not cfg.swapped[rm.GRP_PRESCALE]:
                     raise ModelError("random-mode prescale active without a seed load")
-                seeds, seed_known = cfg.tables["PS_SEED"]
-                if not seed_known.all():
-                    raise ModelError("block %d: prescaler seeds not written" % cfg.number)
+                seeds = np.array([cfg.reg("PS_SEED", lane) for lane in range(LANES)],
+                                 dtype=np.uint32)
                 cut = np.zeros(ITEMS, dtype=np.int64)
                 cut[rsel] = (1 << 32) // q[rsel]
                 state = np.where(seeds == 0, SEED_ZERO_FIX, seeds).astype(np.uint32)
@@ -1199,13 +1240,14 @@ class Model:
                          tav=self.tav[ks].sum(axis=0).tolist())
             parts = []
             for q in range(PARTS):
-                vetoed = self.tap_q[ks, q] & self.veto_src[ks, q].any(axis=1)
+                vetoed = self.veto_src[ks, q].any(axis=1)
+                items, bunches = self._deadtime_factors(ks, q, cfg)
                 parts.append(dict(l1a=int(self.l1a[ks, q].sum()),
                                   tap=int(self.tap_q[ks, q].sum()),
                                   vetoed=int(vetoed.sum()),
                                   sources=[int(self.veto_src[ks, q, s].sum()) for s in range(7)],
-                                  deadtime_items=self._deadtime_items(ks, q, cfg),
-                                  deadtime_bunches=self._deadtime_bunches(ks, q)))
+                                  deadtime_items=items,
+                                  deadtime_bunches=bunches))
             entry["partitions"] = parts
             entry["vector"] = self._counter_vector(ks)
             self.counters.append(entry)
@@ -1217,7 +1259,8 @@ class Model:
         vector[1024:1024 + ITEMS] = self.tap[ks].sum(axis=0)
         vector[2048:2048 + ITEMS] = self.tav[ks].sum(axis=0)
         vector[3072:3472] = self.inputs[ks].sum(axis=0)
-        busy = self.busy_sample[ks]
+        decided = ks[ks + 2 < self.K]
+        busy = self.busy_sample[decided + 2]
         for r in range(TW_PORTS):
             vector[3472 + r] = int(((busy >> np.uint64(r)) & np.uint64(1)).sum())
         for q in range(PARTS):
@@ -1229,23 +1272,30 @@ class Model:
             vector[base + 3:base + 10] = self.veto_src[ks, q].sum(axis=0)
         return (vector & ((1 << 48) - 1)).tolist()
 
-    def _deadtime_items(self, ks, q, cfg):
+    def _deadtime_factors(self, ks, q, cfg):
+        """Both dead-time correction factors of every item of partition q with a TAP in the block.
+
+        From item counts f = TAV / TAP. From per-bunch dead-time, with a_b the item's TAPs and v_b
+        the vetoed events of q at crossing number b over N orbits, f = sum a_b (1 - v_b / N) /
+        sum a_b."""
         out, _ = cfg.tables["ITEM_OUTPUT"]
         members = ((out & 3) == q) & (out >> 2 & 1).astype(bool)
-        tap = self.tap[ks][:, members].sum()
-        tav = self.tav[ks][:, members].sum()
-        return None if tap == 0 else float(tav) / float(tap)
-
-    def _deadtime_bunches(self, ks, q):
-        # Live fraction per crossing number, weighted by the partition's TAP per crossing number.
+        tap = self.tap[ks][:, members]
+        tav = self.tav[ks][:, members]
         numbers = self.x[ks]
-        weight = np.bincount(numbers, weights=self.tap_q[ks, q], minlength=ORBIT)
-        events = np.bincount(numbers, minlength=ORBIT)
+        orbits = int((numbers == 0).sum())
         vetoed = np.bincount(numbers, weights=self.veto_src[ks, q].any(axis=1), minlength=ORBIT)
-        if weight.sum() == 0:
-            return None
-        live = np.where(events > 0, 1.0 - vetoed / np.maximum(events, 1), 0.0)
-        return float((weight * live).sum() / weight.sum())
+        live = 1.0 - vetoed / max(orbits, 1)
+        from_items = {}
+        from_bunches = {}
+        for n, i in enumerate(np.nonzero(members)[0]):
+            taps = int(tap[:, n].sum())
+            if taps == 0:
+                continue
+            from_items[str(i)] = float(tav[:, n].sum()) / taps
+            a = np.bincount(numbers, weights=tap[:, n], minlength=ORBIT)
+            from_bunches[str(i)] = float((a * live).sum() / a.sum())
+        return from_items, from_bunches
 
     # TIMING WORDS
     def expected_words(self):
@@ -1334,11 +1384,187 @@ class Model:
                                       r, exp, seen, ", ".join(fields)))
         self.mismatches.append(text)
 
+    # STATUS, ALIGN_ERRFLAGS AND IRQ
+    def _status_set(self, bit, earliest, latest=None):
+        if latest is None:
+            latest = earliest + STATUS_LAG * PHASES
+        self.status_sets[bit].append((earliest, latest))
+
+    def _align_sets(self):
+        """Intervals in which each port's error flag is set, one per error event or overrun."""
+        t0 = self.t0
+        per_port = []
+        for p in range(IN_PORTS):
+            ks = np.nonzero(self.align_err[:, p].any(axis=0) & self.locked)[0]
+            earliest = [t0 + PHASES * (ks - ALIGN_LEAD)]
+            latest = [t0 + PHASES * (ks + STATUS_LAG)]
+            cycles = self.overrun_cycles[p]
+            crossing = np.minimum((cycles - t0) // PHASES, self.K - 1)
+            cycles = cycles[(cycles >= t0) & self.locked[crossing]]
+            earliest.append(cycles)
+            latest.append(cycles + STATUS_LAG * PHASES)
+            per_port.append((np.concatenate(earliest), np.concatenate(latest)))
+        return per_port
+
+    @staticmethod
+    def _timeline(earliest, latest, clears, start):
+        """State of a sticky flag over time: 0, 1 or UNKNOWN, as change times and values.
+
+        A set lands somewhere in [earliest, latest], and a clear takes effect at its cycle."""
+        order = np.argsort(earliest, kind="stable")
+        earliest = np.asarray(earliest, dtype=np.int64)[order]
+        latest = np.asarray(latest, dtype=np.int64)[order]
+        merged = []
+        for e, l in zip(earliest.tolist(), latest.tolist()):
+            if merged and e <= merged[-1][1]:
+                merged[-1][1] = max(merged[-1][1], l)
+            else:
+                merged.append([e, l])
+        events = [(c, 0) for c in clears]
+        events += [(e, 1) for e, _ in merged] + [(l, 2) for _, l in merged]
+        events.sort()
+        times = [start]
+        values = [0]
+        state = 0
+        is_open = False
+        straddled = False
+        for t, kind in events:
+            if kind == 0:
+                if is_open:
+                    state = UNKNOWN
+                    straddled = True
+                else:
+                    state = 0
+            elif kind == 1:
+                is_open = True
+                straddled = False
+                if state == 0:
+                    state = UNKNOWN
+            else:
+                is_open = False
+                if not straddled:
+                    state = 1
+            if times[-1] == t:
+                values[-1] = state
+            elif values[-1] != state:
+                times.append(t)
+                values.append(state)
+        return np.array(times, dtype=np.int64), np.array(values, dtype=np.int64)
+
+    @staticmethod
+    def _state_at(timeline, time):
+        times, values = timeline
+        return int(values[np.searchsorted(times, time, side="right") - 1])
+
+    def _status_timelines(self, seg):
+        start = seg.start
+        status_clears = self.clears["STATUS"]
+        flag_clears = self.clears["ALIGN_ERRFLAGS"]
+        per_port = self._align_sets()
+        self.flag_timelines = []
+        for p, (earliest, latest) in enumerate(per_port):
+            clears = [t for t, data in flag_clears if data >> p & 1]
+            self.flag_timelines.append(self._timeline(earliest, latest, clears, start))
+        self.status_timelines = []
+        for bit in range(STATUS_BITS):
+            if bit == ST_ALIGN_ERROR:
+                earliest = np.concatenate([e for e, _ in per_port])
+                latest = np.concatenate([l for _, l in per_port])
+            else:
+                sets = self.status_sets[bit]
+                earliest = np.array([e for e, _ in sets], dtype=np.int64)
+                latest = np.array([l for _, l in sets], dtype=np.int64)
+            clears = [t for t, data in status_clears if data >> bit & 1]
+            timeline = self._timeline(earliest, latest, clears, start)
+            if bit == ST_FREQ_DONE:
+                timeline = (np.array([start], dtype=np.int64), np.array([UNKNOWN]))
+            self.status_timelines.append(timeline)
+
+    def _check_flag_read(self, r, name, timelines):
+        time = r["time"] - 1
+        known = 0
+        expect = 0
+        for bit, timeline in enumerate(timelines):
+            state = self._state_at(timeline, time)
+            if state != UNKNOWN:
+                known |= 1 << bit
+                expect |= state << bit
+        self.bump("flag_reads")
+        if (r["data"] ^ expect) & known:
+            self.error("read %s at cycle %d: 0x%03x, expected 0x%03x in the known bits 0x%03x"
+                       % (name, r["time"], r["data"], expect, known))
+            return
+        exact = (1 << len(timelines)) - 1
+        if name == "STATUS":
+            exact &= ~(1 << ST_FREQ_DONE)
+        if known & exact == exact:
+            self.bump("%s_exact" % name.lower())
+            for bit in range(len(timelines)):
+                if expect >> bit & 1:
+                    self.bump("%s_exact_bit_%d" % (name.lower(), bit))
+
+    def _check_irq(self, seg):
+        """irq against the OR of STATUS AND IRQ_MASK, wherever the model knows that value."""
+        start = seg.start + RESET_SETTLE
+        end = seg.end
+        masks = sorted(self.irq_mask_changes)
+        points = sorted(set([start] + [t for t, _ in masks]
+                            + [int(t) for tl in self.status_timelines for t in tl[0]]))
+        points = [t for t in points if t < end]
+        mask_times = np.array([t for t, _ in masks], dtype=np.int64)
+        mask_values = [v for _, v in masks]
+        expected_t = []
+        expected_v = []
+        for t in points:
+            mask = mask_values[np.searchsorted(mask_times, t, side="right") - 1]
+            sure = False
+            possible = False
+            for bit, timeline in enumerate(self.status_timelines):
+                if mask >> bit & 1:
+                    state = self._state_at(timeline, t)
+                    sure |= state == 1
+                    possible |= state != 0
+            value = 1 if sure else (0 if not possible else UNKNOWN)
+            if not expected_v or expected_v[-1] != value:
+                expected_t.append(max(t, start))
+                expected_v.append(value)
+        if not expected_t:
+            return
+        seen = [(c, v) for c, v in self.st.irq if c < end]
+        seen_t = np.array([c for c, _ in seen], dtype=np.int64)
+        seen_v = [v for _, v in seen]
+        expected_t = np.array(expected_t, dtype=np.int64)
+        grid = np.unique(np.concatenate([expected_t, expected_t + IRQ_LAG, seen_t, [start]]))
+        grid = grid[(grid >= start) & (grid < end)]
+        reported = 0
+        for n, t in enumerate(grid.tolist()):
+            stop = int(grid[n + 1]) if n + 1 < len(grid) else end
+            e = np.searchsorted(expected_t, t, side="right") - 1
+            if e < 0 or t - expected_t[e] < IRQ_LAG and e > 0:
+                continue
+            value = expected_v[e]
+            if value == UNKNOWN:
+                continue
+            i = np.searchsorted(seen_t, t, side="right") - 1
+            level = seen_v[i] if i >= 0 else None
+            if level == value:
+                self.bump("irq_%s_cycles" % ("high" if value else "low"), stop - t)
+            elif reported < 20:
+                reported += 1
+                self.error("irq is %s from cycle %d to %d, expected %d (STATUS AND IRQ_MASK)"
+                           % ("x" if level is None else str(level), t, stop - 1, value))
+
     # STATUS READS
     def _check_status_reads(self):
         for r in self.status_reads:
             dec = rm.decode(r["addr"])
             reg = dec[1]
+            if reg.name == "STATUS":
+                self._check_flag_read(r, "STATUS", self.status_timelines)
+                continue
+            if reg.name == "ALIGN_ERRFLAGS":
+                self._check_flag_read(r, "ALIGN_ERRFLAGS", self.flag_timelines)
+                continue
             c = (r["time"] - self.t0) // PHASES if r["time"] >= self.t0 else -1
             if c < 0:
                 continue
@@ -1389,39 +1615,62 @@ class Model:
             lo, hi = min(lo, 65535), min(hi, 65535)
             value = r["data"] >> (16 * n) & 0xFFFF
             self.bump("status_reads_checked")
+            if lo == hi:
+                self.bump("align_counts_exact")
+                if hi:
+                    self.bump("align_counts_exact_nonzero")
             if not lo <= value <= hi:
                 self.error("read %s[%d] at cycle %d: %s count %d, expected %d to %d"
                            % (reg.name, p, r["time"], name, value, lo, hi))
 
     # HOLD WINDOW AND TABLE LATENCY
-    def _check_hold(self, seg):
+    def _hold_windows(self, seg):
+        """Host hold windows as (first cycle, first cycle after) of their crossings."""
         x = self.x
-        starts = np.nonzero(x == ORBIT - HOLD_BEFORE)[0]
-        ends = np.nonzero(x == HOLD_LAST + 1)[0]
-        windows = []
-        for s in starts:
-            after = ends[ends > s]
-            e = int(after[0]) if len(after) else self.K + 20
-            windows.append((seg.t0 + PHASES * int(s), seg.t0 + PHASES * e))
-        for time, issue, what in self.held_accesses:
-            if time < seg.t0:
+        inside = self.locked & ((x >= ORBIT - HOLD_BEFORE) | (x <= HOLD_LAST))
+        edges = np.diff(np.concatenate([[0], inside.astype(np.int8), [0]]))
+        starts = np.nonzero(edges == 1)[0]
+        ends = np.nonzero(edges == -1)[0]
+        return [(seg.t0 + PHASES * int(s), seg.t0 + PHASES * int(e)) for s, e in zip(starts, ends)]
+
+    def _check_hold(self, seg):
+        # The control port sees the window one cycle late: an access that starts in cycles
+        # ws + 1 to we is held. A register write takes effect three cycles after it starts, so
+        # one that takes effect inside the window after ws + 3 started inside it. When a table
+        # access starts after it is taken in is not specified, so one taken in during the
+        # crossing before the window may be held or not.
+        windows = self._hold_windows(seg)
+        window_ends = np.array([we for _, we in windows], dtype=np.int64)
+
+        for time, issue, what, register in self.held_accesses:
+            if issue < seg.t0:
                 continue
-            for ws, we in windows:
-                if ws + 1 <= time <= we:
-                    phase = (time - ws) % PHASES
-                    self.error("%s accepted at cycle %d, answered at cycle %d (crossing %s, phase %d) "
-                               "inside the host hold window (phase 0 of crossing %d at cycle %d to "
-                               "crossing %d at cycle %d)"
-                               % (what, issue, time, "ORBIT-%d" % (HOLD_BEFORE - (time - ws) // PHASES)
-                                  if time - ws < HOLD_BEFORE * PHASES else (time - ws) // PHASES
-                                  - HOLD_BEFORE, phase, ORBIT - HOLD_BEFORE, ws, HOLD_LAST + 1, we))
+            n = np.searchsorted(window_ends, issue)
+            if n >= len(windows):
+                continue
+            ws, we = windows[n]
+            if register and ws + 1 + REG_WRITE_START <= time <= we:
+                self.error("%s took effect at cycle %d inside the host hold window (cycles %d to "
+                           "%d), so it started inside it" % (what, time, ws + 1, we))
+            elif issue >= ws + 2:
+                self.bump("held_accesses")
+                if time <= we:
+                    self.error("%s taken in at cycle %d inside the host hold window (cycles %d "
+                               "to %d) was answered inside it at cycle %d"
+                               % (what, issue, ws + 1, we, time))
+            elif issue >= ws - PHASES - 1:
+                self.bump("window_edge_accesses")
+            elif time > ws + 1 and time - issue > ACCESS_LIMIT:
+                self.error("%s taken in at cycle %d, more than a crossing before the host hold "
+                           "window (cycle %d), was held to cycle %d" % (what, issue, ws + 1, time))
+
         for issue, time, what in self.table_accesses:
             if issue < seg.t0:
                 continue
             busy = time - issue
             for ws, we in windows:
-                busy -= max(0, min(time, we) - max(issue, ws))
-            if busy > 2 * PHASES + TABLE_SLACK:
+                busy -= max(0, min(time, we + 1) - max(issue, ws + 1))
+            if busy > ACCESS_LIMIT:
                 self.error("%s took %d cycles outside the hold window (issued %d, answered %d)"
                            % (what, busy, issue, time))
             self.bump("table_latency_max", 0)
@@ -1442,11 +1691,21 @@ COVER_GOALS = {
     "ecr_guard": {"ecr": 6, "veto_source_4": 20, "status_reads_checked": 20},
     "l1a_ecr_boundary": {"l1a_ecr_boundary": 2},
     "orbit_errors": {"missing_orbits": 1, "early_orbits": 3, "relocks": 1, "relock_blocked": 1,
-                     "veto_source_6": 100, "phase_errors": 2},
+                     "veto_source_6": 100, "phase_errors": 2, "status_exact": 10,
+                     "status_exact_bit_0": 1, "status_exact_bit_1": 2, "status_exact_bit_2": 1,
+                     "status_exact_bit_3": 1, "status_exact_bit_4": 1, "status_exact_bit_5": 1,
+                     "align_errflags_exact": 6, "align_errflags_exact_bit_0": 1,
+                     "align_counts_exact_nonzero": 12, "irq_high_cycles": 1000,
+                     "irq_low_cycles": 1000},
     "swap_all": {"swaps_with_groups_7f": 2},
-    "shadow_rewrite": {"swaps_with_groups_7f": 2, "table_writes": 5000},
+    "shadow_rewrite": {"swaps_with_groups_7f": 2, "table_writes": 5000, "held_accesses": 4,
+                       "window_edge_accesses": 4},
     "late_release": {"boundary_waits": 1},
-    "aligner": {"status_reads_checked": 100, "overruns": 5},
+    "aligner": {"status_reads_checked": 100, "overruns": 5, "status_exact": 6,
+                "status_exact_bit_4": 3, "align_errflags_exact": 6,
+                "align_errflags_exact_bit_11": 2, "align_counts_exact": 150,
+                "align_counts_exact_nonzero": 60, "irq_high_cycles": 1000,
+                "irq_low_cycles": 1000},
     "random": {"boundaries": 4, "l1a": 100, "reads_checked": 30},
     "random_cal": {"boundaries": 4, "l1a": 100, "cal_grants": 10},
 }

@@ -9,6 +9,7 @@ TW_PORTS = 32
 LANES = ITEMS // 8
 RGENS = 4
 PGENS = 2
+HIST_CHANNELS = 48
 
 ID_VALUE = 0x47435450
 BUILD_VALUE = (ITEMS & 0xFFF) | (PARTS << 12) | (TW_PORTS << 16) | (IN_PORTS << 24)
@@ -21,8 +22,8 @@ GRP_ITEM = 3
 GRP_PRESCALE = 4
 GRP_BUNCH_GROUP = 5
 GRP_HISTOGRAM = 6
-TABLE_GROUPS = (GRP_TERM_SELECT, GRP_TERM_TABLE, GRP_ITEM, GRP_PRESCALE,
-                GRP_BUNCH_GROUP, GRP_HISTOGRAM)
+TABLE_GROUPS = (GRP_TERM_SELECT, GRP_TERM_TABLE, GRP_ITEM, GRP_PRESCALE, GRP_BUNCH_GROUP)
+REGISTER_GROUPS = (GRP_REGS, GRP_PRESCALE, GRP_HISTOGRAM)
 
 # REGISTER KINDS
 RO = "RO"
@@ -33,7 +34,7 @@ SHADOW = "S"
 
 
 class Reg:
-    def __init__(self, name, addr, kind, mask, reset=0, index=None, w1s_mask=0):
+    def __init__(self, name, addr, kind, mask, reset=0, index=None, w1s_mask=0, group=GRP_REGS):
         self.name = name
         self.addr = addr
         self.kind = kind
@@ -41,13 +42,14 @@ class Reg:
         self.reset = reset
         self.index = index
         self.w1s_mask = w1s_mask
+        self.group = group
 
 
 def _build_registers():
     regs = []
 
-    def add(name, addr, kind, mask, reset=0, index=None, w1s_mask=0):
-        regs.append(Reg(name, addr, kind, mask, reset, index, w1s_mask))
+    def add(name, addr, kind, mask, reset=0, index=None, w1s_mask=0, group=GRP_REGS):
+        regs.append(Reg(name, addr, kind, mask, reset, index, w1s_mask, group))
 
     add("ID", 0x000, RO, 0xFFFFFFFF, ID_VALUE)
     add("BUILD", 0x004, RO, 0xFFFFFFFF, BUILD_VALUE)
@@ -100,6 +102,10 @@ def _build_registers():
                 index=(q, b))
     for k in range(TW_PORTS // 16):
         add("PORT_PARTITION", 0x500 + 4 * k, SHADOW, 0xFFFFFFFF, index=k)
+
+    # A single shadow copy: the lanes load it at a PRESCALE swap, and it reads back as written.
+    for lane in range(LANES):
+        add("PS_SEED", 0x600 + 4 * lane, SHADOW, 0xFFFFFFFF, index=lane, group=GRP_PRESCALE)
     add("CAL_CTRL", 0x800, SHADOW, 0x10F)
     add("CAL_TURN", 0x804, SHADOW, 0xFFFFFFFF)
     add("CAL_ENABLE", 0x808, SHADOW, 0xFFFFFFFF)
@@ -111,6 +117,8 @@ def _build_registers():
     add("BUSY_MON_CTRL", 0x90C, RW, 0x1F, 12)
     for r in range(TW_PORTS):
         add("BUSY_FRACTION", 0x980 + 4 * r, RO, 0xFFFFFFFF, index=r)
+    for c in range(HIST_CHANNELS):
+        add("HIST_SEL", 0xA00 + 4 * c, SHADOW, 0x7F3FF7, index=c, group=GRP_HISTOGRAM)
     add("MON_STATUS", 0xB00, RO, 0x3F)
     return regs
 
@@ -147,12 +155,9 @@ TABLES = [
     TableSpec("ITEM_PRESCALE", 0x34000, ITEMS, 0xFFFFFFFF, GRP_PRESCALE),
     TableSpec("ITEM_PSMODE", 0x35000, ITEMS, 0x1, GRP_PRESCALE),
     TableSpec("ITEM_CUT", 0x36000, ITEMS, 0x1FFFFFF, GRP_PRESCALE, readonly=True),
-    TableSpec("PS_SEED", 0x600, LANES, 0xFFFFFFFF, GRP_PRESCALE),
-    TableSpec("HIST_SEL", 0xA00, 48, 0x7F3FF7, GRP_HISTOGRAM),
     TableSpec("BUNCH_GROUP", 0x40000, ORBIT, 0xFFFF, GRP_BUNCH_GROUP),
 ]
 TABLE_BY_NAME = {t.name: t for t in TABLES}
-HELD_TABLE_RAMS = ("TERM_TABLE", "BUNCH_GROUP")
 
 
 def decode(addr):
@@ -190,7 +195,7 @@ class Banks:
 
     def core_reset(self):
         self.active = {g: 0 for g in TABLE_GROUPS}
-        for name in ("ITEM_ENABLE", "ITEM_PRESCALE", "PS_SEED"):
+        for name in ("ITEM_ENABLE", "ITEM_PRESCALE"):
             self.data[name][:] = 0
             self.known[name][:] = True
 
@@ -258,9 +263,10 @@ class RegFile:
         self.value[reg.addr] = new
         return old, new, data
 
-    def copy_to_active(self):
+    def copy_to_active(self, group):
         for addr in self.active:
-            self.active[addr] = self.value[addr]
+            if REG_BY_ADDR[addr].group == group:
+                self.active[addr] = self.value[addr]
 
     def get(self, name, index=None):
         return self.value[reg_addr(name, index)]

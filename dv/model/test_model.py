@@ -48,9 +48,21 @@ class Bench:
         return self.lock_crossing() + orbit * ORBIT + number
 
     # HOST
-    def write(self, addr, data, at=None, strb=0xF, resp=0):
+    def in_hold_window(self, cycle):
+        k = (cycle - T0) // 10
+        if k < self.lock_crossing():
+            return False
+        x = (k - self.lock_crossing()) % ORBIT
+        return x >= ORBIT - 4 or x <= 5
+
+    def write(self, addr, data, at=None, strb=0xF, resp=0, issue=None):
         time = at if at is not None else self.host_time
-        self.lines.append("WR %d %d %05x %08x %x %d" % (time - 3, time, addr, data, strb, resp))
+        if at is None:
+            # software keeps its own writes out of the hold window
+            while any(self.in_hold_window(c) for c in range(time - 6, time + 2)):
+                time += 1
+        issue = time - 3 if issue is None else issue
+        self.lines.append("WR %d %d %05x %08x %x %d" % (issue, time, addr, data, strb, resp))
         self.host_time = time + 7
         return time
 
@@ -124,12 +136,14 @@ class Bench:
         return stim
 
 
-def run_model(bench, out_words=None):
+def run_model(bench, out_words=None, irq=((0, 0),)):
     """Run the model on the bench; with out_words write an output log from them first."""
     directory = tempfile.mkdtemp(dir=SCRATCH)
     stim = bench.build(directory)
     out = os.path.join(directory, "out.log")
     with open(out, "w") as f:
+        for cycle, level in irq:
+            f.write("Q %d %d\n" % (cycle, level))
         if out_words is not None:
             for cycle, value in out_words:
                 f.write("TW %d %0128x\n" % (cycle, value))
@@ -307,7 +321,7 @@ class ModelTests(unittest.TestCase):
         def setup(b):
             b.simple_item(3, 0, 0, 0, prescale=4 * 256)
             for lane in range(rm.LANES):
-                b.table("PS_SEED", lane, 0 if lane == 3 else lane + 100)
+                b.reg("PS_SEED", 0 if lane == 3 else lane + 100, index=lane)
         configure_and_swap(b, setup)
         start = b.event_crossing(1, 0)
         for k in range(start, start + 200):
@@ -527,6 +541,125 @@ class ModelTests(unittest.TestCase):
         self.assertEqual(errors(m), [])
         self.assertGreaterEqual(m.cover["reads_checked"], 6)
 
+    def test_hold_window_covers_the_lock_orbit_start_and_its_edges(self):
+        table = rm.TABLE_BY_NAME["BUNCH_GROUP"].base
+        b = Bench(orbits=2)
+        lock = b.cycle(b.lock_crossing())
+        b.write(table, 1, issue=lock + 15, at=lock + 18)  # held, answered in crossing 1
+        m, _, _ = run_model(b)
+        self.assertEqual(len([e for e in errors(m) if "inside the host hold window" in e]), 1)
+
+        b = Bench(orbits=2)
+        lock = b.cycle(b.lock_crossing())
+        b.write(table, 1, issue=lock + 15, at=lock + 64)  # held until crossing 6
+        start = b.cycle(b.event_crossing(0, ORBIT - 4))
+        b.write(table + 4, 2, issue=start - 5, at=start + 8)  # started before, ends inside
+        b.write(table + 8, 3, issue=start, at=start + 4)  # the edge cycle, not held
+        b.write(table + 12, 4, issue=start + 1, at=start + 105)  # the edge cycle, held
+        end = b.cycle(b.event_crossing(1, 6))
+        b.write(table + 16, 5, issue=end, at=end + 3)  # the last cycle seen inside, held
+        b.write(0x200, 7, issue=start - 3, at=start + 3)  # a register write starting at phase 0
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.cover["held_accesses"], 2)
+
+        b.write(table + 20, 6, issue=start - 30, at=start + 25)  # held, though taken in early
+        b.write(0x204, 8, issue=start - 2, at=start + 4)  # a register write starting inside
+        m, _, _ = run_model(b)
+        self.assertEqual(len(errors(m)), 3)
+
+    def test_seed_and_histogram_select_read_back_after_a_swap(self):
+        b = Bench(orbits=3)
+        b.reg("PS_SEED", 0x1234, index=5)
+        b.reg("HIST_SEL", 0xFFFFFFFF, index=3)
+        b.swap()
+        b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(1, 20)))
+        at = b.cycle(b.event_crossing(1, 100))
+        b.read(0x600 + 4 * 5, 0x1234, at=at)
+        b.read(0xA00 + 4 * 3, 0x7F3FF7, at=at + 10)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.blocks[1].reg("PS_SEED", 5), 0x1234)
+        b.read(0x600 + 4 * 5, 0, at=at + 20)
+        m, _, _ = run_model(b)
+        self.assertEqual(len(errors(m)), 1)
+
+    def test_lock_crossing_tag_is_checked_against_zero(self):
+        b = Bench(orbits=1)
+        lock = b.lock_crossing()
+        b.word(lock - 1, 0, 1, tag_delta=1)
+        m, _, _ = run_model(b)
+        self.assertTrue(m.align_err[1, 0, lock])
+        self.assertFalse(m.align_err[1, 1, lock])
+        self.assertFalse(m.align_err[1, 0, lock + 1])
+        self.assertFalse(m.align_undefined.any())
+
+    def test_busy_rising_late_in_the_decision_crossing(self):
+        b = Bench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("PART_BUSY_MASK", 1 << 4, index=0)
+        configure_and_swap(b, setup)
+        base = b.event_crossing(1, 500)
+        for k in range(base, base + 40):
+            b.word(k, 0, 1)
+        # rises in phase 8 of the decision crossing of event n (n + 2): first vetoes n + 2
+        n = base + 10
+        b.busy(b.cycle(n + 2, 9), 1 << 4)
+        b.busy(b.cycle(n + 4, 5), 0)
+        # rises in phase 7: vetoes n2 + 1
+        n2 = base + 20
+        b.busy(b.cycle(n2 + 2, 8), 1 << 4)
+        b.busy(b.cycle(n2 + 3, 5), 0)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        events = [c - 8 for c in l1a_crossings(m)]
+        self.assertIn(n + 1, events)
+        self.assertNotIn(n + 2, events)
+        self.assertIn(n + 3, events)
+        self.assertIn(n2, events)
+        self.assertNotIn(n2 + 1, events)
+        self.assertIn(n2 + 2, events)
+        vector = m.counters[1]["vector"]
+        self.assertEqual(vector[3472 + 4], 2)
+        self.assertEqual(vector[3504 + 2], 2)  # events of partition 0 with a veto
+        self.assertEqual(vector[3504 + 3], 2)  # busy
+        self.assertEqual(vector[3504 + 10:3504 + 16], [0] * 6)
+        part = m.counters[1]["partitions"][0]
+        self.assertAlmostEqual(part["deadtime_items"]["0"],
+                               1.0 - 2.0 / m.counters[1]["tap"][0])
+
+    def test_status_flags_and_irq(self):
+        b = Bench(orbits=3)
+        b.reg("IRQ_MASK", 1 << 2 | 1 << 4)
+        k_missing = b.event_crossing(1, 0)
+        b.missing_pulse.add(k_missing)
+        k_parity = b.event_crossing(1, 500)
+        b.word(k_parity - 1, 3, 5, parity_flip=1)
+        at = b.cycle(b.event_crossing(1, 100))
+        b.read(0x008, 1 << 2, at=at)
+        clear = b.write(0x008, 1 << 2, at=at + 100)
+        b.read(0x008, 0, at=at + 110)
+        at = b.cycle(b.event_crossing(1, 600))
+        b.read(0x008, 1 << 4, at=at)
+        b.read(0x2C0, 1 << 3, at=at + 10)
+        b.write(0x2C0, 1 << 3, at=at + 20)
+        b.read(0x2C0, 0, at=at + 30)
+        b.read(0x008, 1 << 4, at=at + 40)
+        irq = [(0, 0), (b.cycle(k_missing, 4), 1), (clear + 2, 0), (b.cycle(k_parity, 3), 1)]
+        m, _, _ = run_model(b, irq=irq)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.cover["status_exact"], 4)
+        self.assertEqual(m.cover["align_errflags_exact"], 2)
+        self.assertGreater(m.cover["irq_high_cycles"], 1000)
+        late = [(0, 0), (b.cycle(k_missing, 4), 1), (clear + 50, 0), (b.cycle(k_parity, 3), 1)]
+        m, _, _ = run_model(b, irq=late)
+        self.assertEqual(len(errors(m)), 1)
+        b.read(0x008, 0, at=at + 50)
+        m, _, _ = run_model(b, irq=irq)
+        self.assertEqual(len(errors(m)), 1)
+
     def test_compare_and_exit_status(self):
         b = Bench(orbits=2)
         configure_and_swap(b, lambda b: b.simple_item(0, 0, 0, 1))
@@ -534,6 +667,7 @@ class ModelTests(unittest.TestCase):
         m, stim, out = run_model(b)
         words = expected_log(m)
         with open(out, "w") as f:
+            f.write("Q 0 0\n")
             for cycle, value in words:
                 f.write("TW %d %0128x\n" % (cycle, value))
         model_py = os.path.join(os.path.dirname(os.path.abspath(__file__)), "gctp_model.py")
@@ -542,6 +676,7 @@ class ModelTests(unittest.TestCase):
         cycle, value = words[b.event_crossing(1, 101) + 8 - 1]
         words[b.event_crossing(1, 101) + 8 - 1] = (cycle, value ^ (1 << (16 * 9)))
         with open(out, "w") as f:
+            f.write("Q 0 0\n")
             for cycle, value in words:
                 f.write("TW %d %0128x\n" % (cycle, value))
             f.write("garbage\n")

@@ -32,6 +32,7 @@ module tb;
   localparam logic [19:0] RegAlignMask = 20'h00204;
   localparam logic [19:0] RegAlignErrors0 = 20'h00208;
   localparam logic [19:0] RegAlignErrors1 = 20'h0020C;
+  localparam logic [19:0] RegAlignErrflags = 20'h002C0;
   localparam logic [19:0] RegRgenSeed = 20'h00300;
   localparam logic [19:0] RegRgenThresh = 20'h00304;
   localparam logic [19:0] RegPgenPeriod = 20'h00320;
@@ -47,6 +48,7 @@ module tb;
   localparam logic [19:0] RegCalTurn = 20'h00804;
   localparam logic [19:0] RegCalEnable = 20'h00808;
   localparam logic [19:0] RegFreqStatus = 20'h00908;
+  localparam logic [19:0] RegHistSel = 20'h00A00;
   localparam logic [19:0] TabTermSelect = 20'h10000;
   localparam logic [19:0] TabTermTable = 20'h20000;
   localparam logic [19:0] TabItemTerms = 20'h30000;
@@ -175,6 +177,16 @@ module tb;
       .m_axis_tlast(m_axis_tlast),
       .irq(irq)
   );
+
+  // INTERRUPT MONITOR
+  logic irq_logged = 1'bz;
+
+  always @(posedge clk) begin
+    if (irq !== irq_logged) begin
+      $fdisplay(out_fd, "Q %0d %s", cycle, (irq === 1'b1) ? "1" : (irq === 1'b0) ? "0" : "x");
+      irq_logged <= irq;
+    end
+  end
 
   // BEHAVIOURAL MODELS AROUND THE DUT
   gctp_tb_beam u_beam (

@@ -161,6 +161,11 @@ task automatic register_checks();
   u_axil.read(RegPartBucket + 20'h40 * $urandom_range(3, 0) + 4 * $urandom_range(3, 0), value);
   u_axil.read(RegPortPartition + 4, value);
   u_axil.read(RegCalTurn, value);
+
+  // seeds and histogram selects read back as written, also after a swap
+  for (int n = 0; n < 3; n++) u_axil.read(RegPsSeed + 4 * $urandom_range(LANES - 1, 0), value);
+  u_axil.write(RegHistSel + 4 * $urandom_range(47, 0), $urandom());
+  for (int n = 0; n < 3; n++) u_axil.read(RegHistSel + 4 * $urandom_range(47, 0), value);
 endtask
 
 task automatic status_checks();
@@ -182,6 +187,46 @@ task automatic align_error_checks();
     u_axil.read(RegAlignErrors0 + 20'h10 * p, value);
     u_axil.read(RegAlignErrors1 + 20'h10 * p, value);
   end
+endtask
+
+// Reads the sticky flags and the aligner counters, clears some flags and reads them again.
+task automatic flag_checks(logic [31:0] status_clear, logic [31:0] errflags_clear);
+  logic [31:0] value;
+  u_axil.read(RegStatus, value);
+  u_axil.read(RegAlignErrflags, value);
+  align_error_checks();
+  u_axil.write(RegStatus, status_clear);
+  u_axil.write(RegAlignErrflags, errflags_clear);
+  u_axil.read(RegStatus, value);
+  u_axil.read(RegAlignErrflags, value);
+endtask
+
+// One access of a kind the hold window holds: a seed, a histogram select, a map word, a table read.
+task automatic held_kind_access(int kind);
+  logic [31:0] value;
+  case (kind % 4)
+    0: u_axil.write(RegPsSeed + 4 * $urandom_range(LANES - 1, 0), $urandom());
+    1: u_axil.write(RegHistSel + 4 * $urandom_range(47, 0), $urandom());
+    2: u_axil.write(TabBunchGroup + 4 * $urandom_range(ORBIT - 1, 0), $urandom());
+    default: u_axil.read(TabItemEnable + 4 * $urandom_range(ITEMS - 1, 0), value);
+  endcase
+endtask
+
+// Accesses back to back across the start and the end of the hold window, at a random phase.
+task automatic window_edge_accesses(int orbits);
+  for (int n = 0; n < orbits; n++) begin
+    wait_crossing(ORBIT - 5, $urandom_range(9, 0));
+    for (int k = 0; k < 4; k++) held_kind_access(k);
+    wait_crossing(5, $urandom_range(9, 0));
+    for (int k = 0; k < 3; k++) held_kind_access(k + 1);
+  end
+endtask
+
+task automatic link_errors(int rate);
+  u_beam.tag_rate = rate;
+  u_beam.parity_rate = rate;
+  u_beam.missing_rate = rate;
+  u_beam.overrun_rate = rate;
 endtask
 
 // SCENARIOS
@@ -455,30 +500,42 @@ task automatic scenario_orbit_errors();
   ports_round_robin();
   load(GrpAll);
   u_axil.write(RegTimCtrl, 2);
+  u_axil.write(RegIrqMask, 32'h0FF);
+  wait_crossing(100);
+  flag_checks(32'h1FF, 32'hFFF);
 
-  // a strobe left out and a stray strobe
+  // a strobe left out and a stray strobe; irq follows the mask
   wait_crossing(1200);
   u_beam.strobe_skip = 1;
   wait_crossing(1300);
   u_beam.stray_phase = 4;
   wait_crossing(1400);
   u_axil.read(20'h0010C, value);
+  u_axil.write(RegIrqMask, 32'h0FE);
+  wait_cycles(200);
+  u_axil.write(RegIrqMask, 32'h0FF);
+  flag_checks(32'h001, 32'hFFF);
 
   // a missing pulse, then an early one
   wait_crossing(2000);
   u_beam.miss_next = 1;
   wait_crossing(100);
   status_checks();
+  flag_checks(32'h004, 32'hFFF);
   wait_crossing(1000);
   u_beam.early_at = 1500;
   wait_crossing(1600);
   status_checks();
+  flag_checks(32'h002, 32'hFFF);
 
   // the pulse moves by 700 crossings and the counter re-locks after two orbits
   wait_crossing(3000);
   u_beam.pulse_at = 700;
   wait_orbits(3);
   status_checks();
+  flag_checks(32'h00A, 32'h0F0);
+  wait_cycles(300);
+  flag_checks(32'h1FF, 32'hFFF);
 
   // an early pulse while a boundary is decided is not taken as a re-lock
   u_axil.write(RegTimCtrl, 1);
@@ -487,9 +544,11 @@ task automatic scenario_orbit_errors();
   u_beam.early_at = (u_beam.pulse_at + ORBIT - 2) % ORBIT;
   wait_orbits(1);
   status_checks();
+  flag_checks(32'h020, 32'hFFF);
   u_axil.write(RegLbCtrl, 0);
   wait_orbits(1);
   status_checks();
+  flag_checks(32'h1FF, 32'hFFF);
 endtask
 
 task automatic scenario_swap_all();
@@ -514,7 +573,7 @@ task automatic scenario_shadow_rewrite();
   // every table rewritten back to back, in random order, while the triggers run
   push_groups(GrpAll);
   push_term_selects(1);
-  for (int c = 0; c < 48; c++) push(20'h00A00 + 4 * c, $urandom());
+  for (int c = 0; c < 48; c++) push(RegHistSel + 4 * c, $urandom());
   for (int n = 0; n < 400; n++) begin
     int i;
     i = $urandom_range(ITEMS - 1, 0);
@@ -525,7 +584,7 @@ task automatic scenario_shadow_rewrite();
   end
   issue(1, 1);
   table_checks(30);
-  wait_orbits(1);
+  window_edge_accesses(2);
   swap(GrpAll);
   wait_orbits(1);
 endtask
@@ -583,18 +642,27 @@ task automatic scenario_aligner();
   end
   ports_round_robin();
   load(GrpAll);
-  u_beam.tag_rate = 1000;
-  u_beam.parity_rate = 1000;
-  u_beam.missing_rate = 1000;
-  u_beam.overrun_rate = 1000;
+  u_axil.write(RegIrqMask, 32'h010);
+  link_errors(1000);
+
+  // The errors stop long enough for every word in the delay buffers to be presented, so the
+  // counters and flags are exact when they are read.
   for (int n = 0; n < 4; n++) begin
     wait_cycles(6000);
     align_error_checks();
+    link_errors(0);
+    wait_cycles(800);
+    flag_checks((n == 0) ? 32'h1FF : 32'h010, (n % 2 == 0) ? 32'h5A5 : 32'hFFF);
+    wait_cycles(400);
+    link_errors(1000);
   end
   for (int p = 0; p < IN_PORTS; p++) align_cfg[p] = $urandom_range(63, 0) | (p % 2 == 0) << 24;
   load(GrpRegs);
   wait_cycles(8000);
   align_error_checks();
+  link_errors(0);
+  wait_cycles(800);
+  flag_checks(32'h1FF, 32'hFFF);
 endtask
 
 task automatic scenario_random(bit calibration);
