@@ -8,6 +8,8 @@ MACRO_MODELS := rtl/common/sim/fakeram.f
 all: lint test elab
 
 include tools/tools.mk
+include formal/formal.mk
+include dv/mutants/equivalence/equivalence.mk
 
 # LINT
 FORMAT_FILES = $(shell find rtl dv/checkers -name '*.v' -o -name '*.sv' | sort)

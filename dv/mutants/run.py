@@ -8,6 +8,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+import prove
+
 TABLE = Path("dv/mutants/mutants.tsv")
 READY = Path("dv/mutants/units_ready.list")
 WAIVERS = Path("dv/mutants/waivers.list")
@@ -15,6 +17,7 @@ TESTS = Path("dv/tests.list")
 WORK = Path("build/mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test"]
 MAX_WAIVERS = 2
+PROOF_JOBS = 2
 COPIED_IGNORE = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir")
 
 
@@ -151,6 +154,11 @@ def main():
             results[row["id"]] = ("ERROR", f"test {row['test']} is not registered")
     WORK.mkdir(parents=True, exist_ok=True)
     tests = sorted({row["test"] for row in selected if row["id"] not in results})
+
+    # The equivalence proofs are long, so they start beside the simulations.
+    provable = [row for row in selected if prove.proof_job(row)]
+    proof_pool = concurrent.futures.ThreadPoolExecutor(max_workers=PROOF_JOBS)
+    proofs = {row["id"]: proof_pool.submit(prove.prove, row) for row in provable}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         broken = dict(zip(tests, pool.map(lambda test: baseline(test, test_dirs), tests)))
         for row in selected:
@@ -161,6 +169,18 @@ def main():
         for row, result in zip(pending, pool.map(lambda row: run_mutant(row, test_dirs), pending)):
             results[row["id"]] = result
 
+    proof_pool.shutdown(wait=True)
+    for row_id, future in proofs.items():
+        status, reason = results[row_id]
+        proof, note = future.result()
+        if status == "SURVIVED" and proof == "PASS":
+            results[row_id] = ("EQUIVALENT", f"proof passed, {note}")
+        elif status == "SURVIVED":
+            results[row_id] = (status, f"proof failed: {note}")
+        elif status == "KILLED" and proof == "PASS":
+            # Equivalent designs pass the same tests, so either the proof or the test is wrong.
+            results[row_id] = ("CONFLICT", f"killed ({reason}) yet proved equivalent")
+
     counts = {}
     passed = 0
     failed = 0
@@ -170,7 +190,7 @@ def main():
             if status == "SURVIVED" and row["id"] in waivers:
                 status, reason = "WAIVED", waivers[row["id"]]
             counts[status] = counts.get(status, 0) + 1
-            if status in ("KILLED", "WAIVED"):
+            if status in ("KILLED", "EQUIVALENT", "WAIVED"):
                 passed += 1
             else:
                 failed += 1

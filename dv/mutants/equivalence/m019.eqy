@@ -1,0 +1,25 @@
+[gold]
+read_slang -I gold/rtl gold/rtl/core/gctp_timing_word.v --top gctp_timing_word -G PARTS=2 -G TW_PORTS=2
+prep -top gctp_timing_word
+memory_map
+opt_clean
+rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
+
+[gate]
+read_slang -I gate/rtl gate/rtl/core/gctp_timing_word.v --top gctp_timing_word -G PARTS=2 -G TW_PORTS=2
+prep -top gctp_timing_word
+memory_map
+opt_clean
+rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
+
+[collect *]
+join *
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 600

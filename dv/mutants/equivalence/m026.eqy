@@ -1,0 +1,32 @@
+[gold]
+read_slang -I gold/rtl gold/rtl/common/gctp_ram_sp.v gold/rtl/core/gctp_timing_orbit.v gold/rtl/core/gctp_bunch_group.v gold/dv/mutants/equivalence/gctp_bunch_group_context.sv --top gctp_bunch_group_context -G ITEMS=16 -G ORBIT=12
+prep -top gctp_bunch_group_context
+memory_map
+opt_clean
+rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
+
+[gate]
+read_slang -I gate/rtl gate/rtl/common/gctp_ram_sp.v gate/rtl/core/gctp_timing_orbit.v gate/rtl/core/gctp_bunch_group.v gate/dv/mutants/equivalence/gctp_bunch_group_context.sv --top gctp_bunch_group_context -G ITEMS=16 -G ORBIT=12
+prep -top gctp_bunch_group_context
+memory_map
+opt_clean
+rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
+
+# The crossing predictions stay below ORBIT, so map addresses stay below 2 x ORBIT and the extra
+# words of the larger map are never written or read. The map read is therefore compared together
+# with the crossing counters.
+[match *]
+gold-nomatch u_orbit.xing_reg,u_orbit.xing_next2_reg
+gate-nomatch u_orbit.xing_reg,u_orbit.xing_next2_reg
+
+[collect *]
+join *
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 600

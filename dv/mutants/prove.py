@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+import run
+
+PROOFS = Path("dv/mutants/equivalence")
+WORK = Path("build/mutants/equivalence")
+TIMEOUT = 1800
+EQY_JOBS = 4
+# The proof jobs read the design and their harnesses from these folders of both copies.
+COPIED = ("rtl", "dv/mutants/equivalence")
+
+
+def proof_job(row):
+    job = PROOFS / f"{row['id']}.eqy"
+    return job if job.exists() else None
+
+
+def prepare(root, row):
+    """Lays out gold/ and gate/ under root and mutates gate/. Returns a problem or None."""
+    if root.exists():
+        shutil.rmtree(root)
+    for side in ("gold", "gate"):
+        for folder in COPIED:
+            shutil.copytree(folder, root / side / folder, ignore=run.COPIED_IGNORE)
+    return run.apply_mutant(row, root / "gate")
+
+
+def prove(row, timeout=TIMEOUT):
+    """Returns ("PASS", note) when eqy proves the mutant equivalent, else ("FAIL", reason)."""
+    job = proof_job(row)
+    if job is None:
+        return "FAIL", "no proof job"
+    root = WORK / row["id"]
+    problem = prepare(root, row)
+    if problem:
+        return "FAIL", problem
+    log = root / "eqy.log"
+    command = ["eqy", "-f", "-j", str(EQY_JOBS), "-d", "work", str(job.resolve())]
+    with open(log, "w") as output:
+        try:
+            process = subprocess.Popen(
+                command, cwd=root, stdout=output, stderr=subprocess.STDOUT, start_new_session=True
+            )
+        except OSError as error:
+            return "FAIL", f"eqy did not start: {error}"
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # The provers run in eqy's own process group.
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "FAIL", f"time-out after {timeout} s, see {log}"
+    text = log.read_text(errors="replace")
+    partitions = re.findall(r"Successfully proved equivalence of partition (\S+)", text)
+    if returncode == 0 and (root / "work" / "PASS").exists() and partitions:
+        return "PASS", f"{len(partitions)} partitions proved"
+    unproved = re.findall(r"Failed to prove equivalence of partition (\S+)", text)
+    if unproved:
+        return "FAIL", f"not proved: {' '.join(unproved[:4])}, see {log}"
+    return "FAIL", f"eqy exit {returncode}, see {log}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Prove mutants equivalent with eqy.")
+    parser.add_argument("ids", nargs="*", help="mutants to prove (default: all with a job)")
+    parser.add_argument(
+        "--jobs", type=int, default=os.cpu_count() or 1, help="processes to use in all"
+    )
+    parser.add_argument("--timeout", type=int, default=TIMEOUT)
+    options = parser.parse_args()
+
+    rows = {row["id"]: row for row in run.read_table()}
+    job_ids = sorted(path.stem for path in PROOFS.glob("*.eqy"))
+    for name in job_ids:
+        if name not in rows:
+            sys.exit(f"{PROOFS / name}.eqy names no row of {run.TABLE}")
+    for name in options.ids:
+        if name not in rows:
+            sys.exit(f"{name} is not a row of {run.TABLE}")
+    selected = [rows[name] for name in (options.ids or job_ids)]
+    if not selected:
+        print("no proof jobs")
+        print("0 passed, 1 failed")
+        return 1
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    workers = max(1, options.jobs // EQY_JOBS)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        results = list(pool.map(lambda row: prove(row, options.timeout), selected))
+
+    passed = 0
+    for row, (status, note) in zip(selected, results):
+        passed += status == "PASS"
+        where = f"{row['unit']} {row['file']}:{row['line']}"
+        print(f"{status} {row['id']} ({where}): {note}")
+    print(f"{passed} passed, {len(selected) - passed} failed")
+    return 0 if passed == len(selected) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
