@@ -198,6 +198,46 @@ Tests
      - none
      - the model's own reading of the rules
 
+Cases for units not built yet
+-----------------------------
+
+These cases come from the design review and wait for their units. Each becomes a top-level test
+against the model when its unit is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - case
+     - expected
+   * - calibration arbiter
+     - requester 3 on a port of partition 0 and requester 20 on a port of partition 1, each
+       partition with its own calibration item on inputs 390 and 391
+     - a grant of requester 3 fires only partition 0's item, and one of requester 20 only
+       partition 1's
+   * - calibration arbiter
+     - one requester holds type 5 through a calibration group of 30 crossings, no other requester
+       waiting
+     - one grant; the next only after the request has been zero on two successive samples
+   * - calibration arbiter
+     - random requests over many orbits
+     - every grant falls on a crossing of the calibration group and on a calibration turn
+   * - histogrammer
+     - one-orbit blocks, a re-lock at crossing 2,000 closing block k
+     - bins 2,000 to 3,563 of block k read zero in the normal and the packed views
+   * - histogrammer
+     - a core reset and a re-lock inside the first orbit of a block
+     - every bin of every block equals the model
+   * - counter engine
+     - an item firing every crossing and an L1A on the last crossing of a block
+     - every count lands in its own block, none in the block two later
+   * - counter engine
+     - software polls the open set back to back while an item fires every crossing
+     - no mismatch, and no read waits more than one crossing
+   * - stand-alone slave mode
+     - upstream simple dead-time 0, an L1A every crossing, ``m_axis_tready`` low
+     - ``busy_out`` rises early enough that no record is lost
+
 Readings of the specification
 -----------------------------
 
