@@ -6,6 +6,8 @@ rtl/core/gctp_aligner.v
 rtl/core/gctp_aligner_port.v
 rtl/core/gctp_bunch_group.v
 rtl/core/gctp_core.v
+rtl/core/gctp_counters.v
+rtl/core/gctp_counters_set.v
 rtl/core/gctp_generators.v
 rtl/core/gctp_matrix.v
 rtl/core/gctp_matrix_item_lane.v
