@@ -9,6 +9,8 @@ rtl/core/gctp_core.v
 rtl/core/gctp_counters.v
 rtl/core/gctp_counters_set.v
 rtl/core/gctp_generators.v
+rtl/core/gctp_histogram.v
+rtl/core/gctp_histogram_channel.v
 rtl/core/gctp_matrix.v
 rtl/core/gctp_matrix_item_lane.v
 rtl/core/gctp_matrix_table.v
