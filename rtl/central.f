@@ -15,6 +15,8 @@ rtl/core/gctp_matrix.v
 rtl/core/gctp_matrix_item_lane.v
 rtl/core/gctp_matrix_table.v
 rtl/core/gctp_matrix_term_lane.v
+rtl/core/gctp_mon_axi.v
+rtl/core/gctp_mon_axi_records.v
 rtl/core/gctp_prescaler.v
 rtl/core/gctp_prescaler_divider.v
 rtl/core/gctp_prescaler_lane.v

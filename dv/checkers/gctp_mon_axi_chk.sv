@@ -1,0 +1,210 @@
+// Assertions bound to the monitoring port.
+module gctp_mon_axi_chk #(
+    parameter int ORBIT = 3564
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] s_axi_awid,
+    input logic s_axi_awvalid,
+    input logic s_axi_awready,
+    input logic s_axi_wlast,
+    input logic s_axi_wvalid,
+    input logic s_axi_wready,
+    input logic [3:0] s_axi_bid,
+    input logic [1:0] s_axi_bresp,
+    input logic s_axi_bvalid,
+    input logic s_axi_bready,
+    input logic [3:0] s_axi_arid,
+    input logic [7:0] s_axi_arlen,
+    input logic s_axi_arvalid,
+    input logic s_axi_arready,
+    input logic [3:0] s_axi_rid,
+    input logic [63:0] s_axi_rdata,
+    input logic [1:0] s_axi_rresp,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    input logic s_axi_rready,
+    input logic cnt_rd_valid,
+    input logic cnt_rd_open,
+    input logic [9:0] cnt_rd_group,
+    input logic cnt_rd_ack,
+    input logic hist_rd_valid,
+    input logic [11:0] hist_rd_bin,
+    input logic hist_rd_ack,
+    input logic [31:0] st_mon_status
+);
+
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int GROUPS = 892;
+
+  // RESET
+  // Checked without disable: nothing may be ready or valid while rst_n is low.
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(s_axi_awready || s_axi_wready || s_axi_bvalid ||
+      s_axi_arready || s_axi_rvalid));
+
+  // READ CHANNELS
+  logic burst_open;
+  int unsigned burst_beats;  // beats still to come
+  int unsigned burst_length;
+  logic [3:0] burst_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_open  <= 1'b0;
+      burst_beats <= 0;
+    end else begin
+      if (s_axi_arvalid && s_axi_arready) begin
+        burst_open <= 1'b1;
+        burst_beats <= s_axi_arlen + 1;
+        burst_length <= s_axi_arlen + 1;
+        burst_id <= s_axi_arid;
+      end else if (s_axi_rvalid && s_axi_rready) begin
+        burst_beats <= burst_beats - 1;
+        if (burst_beats == 1) burst_open <= 1'b0;
+      end
+    end
+  end
+
+  a_one_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> !burst_open);
+  a_beat_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> burst_open);
+  a_rlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> s_axi_rlast == (burst_beats == 1));
+  a_rid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> s_axi_rid == burst_id);
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid &&
+      $stable(
+      {s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_rid}
+  ));
+  a_r_error_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && s_axi_rresp == SLVERR |-> s_axi_rdata == 64'd0);
+  a_r_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> (s_axi_rresp == SLVERR || s_axi_rresp == 2'b00) &&
+      !$isunknown(
+      {s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ));
+
+  // WRITE CHANNELS
+  logic [3:0] write_ids[$];
+  int unsigned writes_open;  // addresses taken
+  int unsigned writes_done;  // data taken through wlast, not answered
+  int unsigned data_bursts;  // wlast handshakes not yet matched to an address
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ids.delete();
+      writes_open <= 0;
+      writes_done <= 0;
+      data_bursts <= 0;
+    end else begin
+      if (s_axi_awvalid && s_axi_awready) write_ids.push_back(s_axi_awid);
+      writes_open <= writes_open + (s_axi_awvalid && s_axi_awready) -
+          (s_axi_bvalid && s_axi_bready);
+      writes_done <= writes_done + (s_axi_wvalid && s_axi_wready && s_axi_wlast) -
+          (s_axi_bvalid && s_axi_bready);
+      if (s_axi_bvalid && s_axi_bready) void'(write_ids.pop_front());
+    end
+  end
+
+  a_b_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> writes_done > 0 && writes_open > 0);
+  a_b_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> write_ids.size() > 0 && s_axi_bid == write_ids[0]);
+  a_b_error :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> s_axi_bresp == SLVERR);
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ));
+  a_one_b_per_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid && s_axi_bready |=> !s_axi_bvalid);
+  a_w_after_address :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> writes_open > writes_done);
+
+  // COUNTER ENGINE REQUESTS
+  a_cnt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_rd_valid && !cnt_rd_ack |=> cnt_rd_valid && $stable(
+      {cnt_rd_open, cnt_rd_group}
+  ));
+  a_cnt_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_rd_ack |=> !cnt_rd_valid);
+  a_cnt_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_rd_ack |-> cnt_rd_valid);
+  a_cnt_group :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_rd_valid |-> cnt_rd_group < GROUPS);
+
+  // HISTOGRAMMER REQUESTS
+  a_hist_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_rd_valid && !hist_rd_ack |=> hist_rd_valid && $stable(
+      hist_rd_bin
+  ));
+  a_hist_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_rd_ack |=> !hist_rd_valid);
+  a_hist_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_rd_ack |-> hist_rd_valid);
+  a_hist_bin :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_rd_valid |-> hist_rd_bin < ORBIT);
+
+  // STATUS
+  a_records_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) st_mon_status[5:1] <= 5'd16);
+  a_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {st_mon_status, cnt_rd_valid, hist_rd_valid}
+  ));
+
+  // COVERAGE
+  c_back_to_back_beats :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && s_axi_rready ##1 s_axi_rvalid && s_axi_rready ##1 s_axi_rvalid && s_axi_rready);
+  c_read_after_reset :
+  cover property (@(posedge clk) $rose(rst_n) ##0 s_axi_arvalid && s_axi_arready);
+
+endmodule
+
+bind gctp_mon_axi gctp_mon_axi_chk #(
+    .ORBIT(ORBIT)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axi_awid(s_axi_awid),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_wlast(s_axi_wlast),
+    .s_axi_wvalid(s_axi_wvalid),
+    .s_axi_wready(s_axi_wready),
+    .s_axi_bid(s_axi_bid),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .s_axi_arid(s_axi_arid),
+    .s_axi_arlen(s_axi_arlen),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_rid(s_axi_rid),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .cnt_rd_valid(cnt_rd_valid),
+    .cnt_rd_open(cnt_rd_open),
+    .cnt_rd_group(cnt_rd_group),
+    .cnt_rd_ack(cnt_rd_ack),
+    .hist_rd_valid(hist_rd_valid),
+    .hist_rd_bin(hist_rd_bin),
+    .hist_rd_ack(hist_rd_ack),
+    .st_mon_status(st_mon_status)
+);
