@@ -5,6 +5,7 @@ rtl/common/gctp_sync.v
 rtl/core/gctp_aligner.v
 rtl/core/gctp_aligner_port.v
 rtl/core/gctp_bunch_group.v
+rtl/core/gctp_cal_arbiter.v
 rtl/core/gctp_core.v
 rtl/core/gctp_counters.v
 rtl/core/gctp_counters_set.v
