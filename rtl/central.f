@@ -18,6 +18,9 @@ rtl/core/gctp_matrix_table.v
 rtl/core/gctp_matrix_term_lane.v
 rtl/core/gctp_mon_axi.v
 rtl/core/gctp_mon_axi_records.v
+rtl/core/gctp_monitor.v
+rtl/core/gctp_monitor_busy.v
+rtl/core/gctp_monitor_freq.v
 rtl/core/gctp_prescaler.v
 rtl/core/gctp_prescaler_divider.v
 rtl/core/gctp_prescaler_lane.v
