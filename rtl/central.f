@@ -24,6 +24,11 @@ rtl/core/gctp_monitor_freq.v
 rtl/core/gctp_prescaler.v
 rtl/core/gctp_prescaler_divider.v
 rtl/core/gctp_prescaler_lane.v
+rtl/core/gctp_readout.v
+rtl/core/gctp_readout_queue.v
+rtl/core/gctp_readout_reader.v
+rtl/core/gctp_readout_slots.v
+rtl/core/gctp_readout_stage.v
 rtl/core/gctp_regs.v
 rtl/core/gctp_regs_axil.v
 rtl/core/gctp_regs_file.v

@@ -1,0 +1,291 @@
+// Assertions bound to the readout builder.
+module gctp_readout_chk #(
+    parameter int ITEMS = 1024,
+    parameter int PARTS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] phase,
+    input logic phase_locked,
+    input logic [11:0] xing_bcid,
+    input logic blk_first,
+    input logic [6:0] blk_swap,
+    input logic tbp_valid,
+    input logic [2:0] tbp_slot,
+    input logic tap_valid,
+    input logic [2:0] tap_slot,
+    input logic tav_valid,
+    input logic [2:0] tav_slot,
+    input logic [PARTS-1:0] res_l1a,
+    input logic [32*PARTS-1:0] rec_l1id,
+    input logic [1:0] cfg_ro_window,
+    input logic [3:0] cfg_ro_enable,
+    input logic [127:0] m_axis_tdata,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic m_axis_tlast,
+    input logic readout_busy,
+    input logic ev_readout_overflow,
+    input logic [4:0] queued,
+    input logic [6:0] used_slots,
+    input logic alloc_ok
+);
+
+  localparam int RECORDS = 16;
+  localparam int QUEUE_SLOTS = 80;
+  localparam int BEATS_PER_CROSSING = 27;
+
+  wire beat = m_axis_tvalid && m_axis_tready;
+  wire crossing_end = phase_locked && phase == 4'd9;
+
+  // STREAM TIMING
+  // The store writes each stream row at a fixed phase, which holds while slot 0 of TBP comes in
+  // phases 2 to 6 and slot 0 of TAP in phases 5 to 9 of crossing n+1 (now 4 and 7), with the slots
+  // on consecutive cycles, and TAV slot s comes in phase s+1 of crossing n+3.
+  a_tbp_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbp_valid && tbp_slot == 3'd0 |-> phase >= 4'd2 && phase <= 4'd6);
+  a_tbp_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbp_valid && tbp_slot != 3'd7 |=> tbp_valid && tbp_slot == $past(
+      tbp_slot
+  ) + 3'd1);
+  a_tap_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && tap_slot == 3'd0 |-> phase >= 4'd5 && phase <= 4'd9);
+  a_tap_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && tap_slot != 3'd7 |=> tap_valid && tap_slot == $past(
+      tap_slot
+  ) + 3'd1);
+  a_tav_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tav_valid |-> phase_locked && phase == {1'b0, tav_slot} + 4'd1);
+
+  // NO TRANSFER IN RESET
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
+  // STREAM HANDSHAKE
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
+  a_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ));
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_axis_tvalid, readout_busy, ev_readout_overflow, queued, used_slots}
+  ));
+  a_payload_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tdata, m_axis_tlast}
+  ));
+
+  // RECORD LENGTH
+  // The header gives the window, and tlast comes exactly on the last of its 1 + 27(2W+1) beats.
+  int unsigned beat_count;
+  int unsigned record_beats;
+  wire [1:0] header_window = m_axis_tdata[51:50];
+  int unsigned expected_beats;
+
+  always_comb begin
+    expected_beats = (beat_count == 0) ? 1 + BEATS_PER_CROSSING * (2 * header_window + 1) :
+        record_beats;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count   <= 0;
+      record_beats <= 0;
+    end else if (beat) begin
+      if (beat_count == 0) record_beats <= expected_beats;
+      beat_count <= m_axis_tlast ? 0 : beat_count + 1;
+    end
+  end
+
+  a_header_window :
+  assert property (@(posedge clk) disable iff (!rst_n) beat && beat_count == 0 |-> header_window <= 2);
+  a_tlast_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat |-> m_axis_tlast == (beat_count + 1 == expected_beats));
+
+  // QUEUE AND SLOT BOUNDS
+  a_queued_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queued <= RECORDS);
+  a_slots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) used_slots <= QUEUE_SLOTS);
+  a_slots_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) queued == 0 |-> used_slots == 0);
+  a_store_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) crossing_end |-> alloc_ok);
+
+  // BUSY HELD FOR THE DECISION
+  a_busy_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_locked && phase != 4'd9 && $past(
+      phase_locked
+  ) |-> $stable(
+      readout_busy
+  ));
+
+  // NO OVERFLOW WHILE BUSY IS ENABLED
+  // A record that does not fit is dropped at phase 2+p of crossing n+3. With readout busy
+  // enabled for its partition the L1A only exists if busy was low at its decision, in phase 9 of
+  // crossing n+2, so an overflow must follow a decision taken with busy high.
+  logic busy_at_decision;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy_at_decision <= 1'b0;
+    else if (phase_locked && phase == 4'd9) busy_at_decision <= readout_busy;
+  end
+
+  a_overflow_only_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_readout_overflow |-> busy_at_decision);
+
+`ifndef FORMAL
+  // NO RECORD LOST OR DUPLICATED
+  // Every L1A of a partition whose readout is enabled for its block is expected once, in L1A
+  // order and partition order, unless its push was answered by an overflow.
+  typedef struct {
+    int unsigned number;
+    int unsigned bcid;
+    int unsigned part;
+    int unsigned window;
+    logic [31:0] l1id;
+    bit l1id_known;
+    bit dropped;
+  } expected_t;
+
+  expected_t expected[$];
+  logic [1:0] act_window;
+  logic [3:0] act_enable;
+  logic [1:0] event_window[4];
+  logic [3:0] event_enable[4];
+  int unsigned event_bcid[4];
+  int unsigned next_number;
+  bit fill_pending[PARTS];
+  int unsigned fill_number[PARTS];
+  bit push_pending;
+  int unsigned push_number;
+  int unsigned records_seen;
+
+  function automatic logic [1:0] effective(logic [1:0] window);
+    return (window == 2'd3) ? 2'd2 : window;
+  endfunction
+
+  function automatic int find(int unsigned number);
+    foreach (expected[i]) if (expected[i].number == number) return i;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    int i;
+    if (!rst_n) begin
+      expected.delete();
+      act_window = 2'd0;
+      act_enable = 4'd0;
+      for (int k = 0; k < 4; k++) begin
+        event_window[k] = 2'd0;
+        event_enable[k] = 4'd0;
+        event_bcid[k]   = 0;
+      end
+      for (int p = 0; p < PARTS; p++) fill_pending[p] = 1'b0;
+      push_pending = 1'b0;
+    end else begin
+      // an overflow answers the push of the cycle before
+      if (ev_readout_overflow) begin
+        i = push_pending ? find(push_number) : -1;
+        if (i < 0) $error("readout overflow with no record pushed");
+        else expected[i].dropped = 1'b1;
+      end
+      push_pending = 1'b0;
+
+      // header beat
+      if (beat && beat_count == 0) begin
+        while (expected.size() > 0 && expected[0].dropped) void'(expected.pop_front());
+        if (expected.size() == 0) begin
+          $error("record of partition %0d L1ID %h sent with none expected", m_axis_tdata[49:48],
+                 m_axis_tdata[31:0]);
+        end else begin
+          expected_t e;
+          e = expected.pop_front();
+          if (m_axis_tdata[49:48] != e.part[1:0] || m_axis_tdata[43:32] != e.bcid[11:0] ||
+              m_axis_tdata[51:50] != e.window[1:0] || !e.l1id_known ||
+              m_axis_tdata[31:0] != e.l1id) begin
+            $error("record header %h, expected partition %0d crossing %0d window %0d L1ID %h",
+                   m_axis_tdata[63:0], e.part, e.bcid, e.window, e.l1id);
+          end
+          records_seen++;
+        end
+      end
+
+      if (phase_locked && phase == 4'd1) begin
+        // L1IDs of the records of the previous crossing
+        for (int p = 0; p < PARTS; p++) begin
+          if (fill_pending[p]) begin
+            i = find(fill_number[p]);
+            if (i >= 0) begin
+              expected[i].l1id = rec_l1id[32*p+:32];
+              expected[i].l1id_known = 1'b1;
+            end
+          end
+          fill_pending[p] = 1'b0;
+        end
+
+        // active RO_CTRL of the event of this crossing
+        if (blk_first && blk_swap[0]) begin
+          act_window = effective(cfg_ro_window);
+          act_enable = cfg_ro_enable;
+        end
+        for (int k = 3; k > 0; k--) begin
+          event_window[k] = event_window[k-1];
+          event_enable[k] = event_enable[k-1];
+          event_bcid[k]   = event_bcid[k-1];
+        end
+        event_window[0] = act_window;
+        event_enable[0] = act_enable;
+        event_bcid[0]   = xing_bcid;
+      end
+
+      // expected records of event c-3, one partition per phase from phase 2
+      if (phase_locked && phase >= 4'd2 && phase - 2 < PARTS) begin
+        int p;
+        p = phase - 2;
+        if (res_l1a[p] && event_enable[3][p]) begin
+          expected_t e;
+          e.number = next_number;
+          e.bcid = event_bcid[3];
+          e.part = p;
+          e.window = event_window[3];
+          e.l1id = '0;
+          e.l1id_known = 1'b0;
+          e.dropped = 1'b0;
+          expected.push_back(e);
+          fill_pending[p] = 1'b1;
+          fill_number[p] = next_number;
+          push_pending = 1'b1;
+          push_number = next_number;
+          next_number++;
+        end
+      end
+    end
+  end
+
+  final begin
+    int waiting;
+    waiting = 0;
+    foreach (expected[i]) if (!expected[i].dropped) waiting++;
+    $display("gctp_readout_chk: %0d records checked, %0d expected still queued", records_seen,
+             waiting);
+  end
+`endif
+
+endmodule
+
+bind gctp_readout gctp_readout_chk #(
+    .ITEMS(ITEMS),
+    .PARTS(PARTS)
+) u_readout_chk (.*);
