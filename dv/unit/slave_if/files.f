@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/core/gctp_slave_if.v
+dv/checkers/gctp_slave_if_chk.sv
+dv/unit/common/sched_driver.sv
+dv/unit/slave_if/tb.sv
