@@ -66,9 +66,11 @@ prescale-accuracy:
 # Draws add rows to the table and never change existing ones.
 MUTANT_COUNT ?= 30
 MUTANT_SEED ?= 1
+MUTANT_FILES ?= .
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 mutants-draw:
-	@$(PYTHON) dv/mutants/draw.py --count $(MUTANT_COUNT) --seed $(MUTANT_SEED)
+	@$(PYTHON) dv/mutants/draw.py --count $(MUTANT_COUNT) --seed $(MUTANT_SEED) \
+	  --files '$(MUTANT_FILES)'

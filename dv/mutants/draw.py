@@ -170,6 +170,7 @@ def main():
     parser = argparse.ArgumentParser(description="Add drawn mutants to the table.")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--files", default=".", help="regular expression on the source paths")
     options = parser.parse_args()
 
     rows = read_rows()
@@ -177,7 +178,7 @@ def main():
     numbers = [int(row["id"][1:]) for row in rows if row["id"][1:].isdigit()]
     next_number = max(numbers, default=0) + 1
 
-    files = sorted(SOURCES.rglob("*.v"))
+    files = [path for path in sorted(SOURCES.rglob("*.v")) if re.search(options.files, str(path))]
     candidates = []
     texts = {}
     for path in files:
