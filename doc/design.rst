@@ -143,3 +143,168 @@ The term tables are 32 single-port 512 x 8 RAMs, one per term lane, addressed by
 {bank, crossing}. The 16-entry tables read by every lane at once (term selects, item terms and
 enables, bunch-group masks, item outputs, prescales and cuts) are flop arrays indexed by
 {bank, slot}.
+
+Signals for counting and readout
+--------------------------------
+
+These signals carry each event to the counting and readout units. Streams and ``res_*`` are zero for
+crossings that are not events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - source
+     - meaning
+   * - ``in_bits[399:0]``
+     - core
+     - inputs of event c in local crossing c, aligner, generators and calibration together
+   * - ``busy_sample``
+     - ``gctp_veto``
+     - busy sample of local crossing c, from phase 1 of c to phase 0 of c+1; it belongs to the
+       decision of event c-2, an event when ``dec_valid`` is high in crossing c
+   * - ``res_l1a``, ``res_tap_or``, ``res_veto``, ``res_veto_src``, ``res_ttype``
+     - ``gctp_veto``
+     - results of event c-3 in local crossing c
+   * - ``tav_*``
+     - ``gctp_veto``
+     - TAV stream of event c-3, beats in phases 1 to 8 of local crossing c
+   * - ``rec_l1id``
+     - ``gctp_timing``
+     - per partition, the L1ID that an L1A of event c-4 got, held for local crossing c
+
+A unit follows the block parity of each input itself: the TBP and TAP streams carry
+``*_blk_first``, ``dec_blk_first`` marks event c-2, and ``blk_parity`` belongs to event c.
+
+Counter engine
+--------------
+
+``gctp_counters`` keeps the 8-bit front counters of both sets and the RAM sets. Counter index k of the
+specification maps to a physical index that leaves out the counters the build does not have, with each
+region padded to a multiple of four, and the physical index p sits in bank p mod 4 at row p div 4. A
+read group is four counters with indices 4g to 4g+3, one from each bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``cnt_rd_valid``, ``cnt_rd_open``, ``cnt_rd_group[9:0]``
+     - in
+     - read request for group g of the open (1) or closed (0) set; held until the ack, low in the cycle
+       after it
+   * - ``cnt_rd_ack``, ``cnt_rd_data[191:0]``
+     - out
+     - one-cycle answer, counter 4g+j in bits 48j+47:48j, zero for counters the build does not have
+       and for open-set counters the first pass has not reached
+   * - ``cnt_closed_ready``
+     - out
+     - the closed set is complete (``MON_STATUS.closed_ready``)
+   * - ``cnt_draining``
+     - out
+     - high from the first event of a new block (local crossing n0) to the end of the drain, and
+       after a core reset until the first pass of block 0 has ended; the sequencer decides no
+       boundary while it is high
+   * - ``ev_closed_ready``
+     - out
+     - one cycle when a drain ends (``STATUS.closed_ready``)
+
+Both sets sweep the same window of four rows (sixteen counters) per crossing, so a pass takes 223
+crossings in the central build, 67 in the stand-alone build and 9 in the formal build. Each bank
+reads its four rows in phases 0, 1, 2 and 6, adds in its own stage two cycles later and writes in
+phases 3, 4, 5 and 9. The window's front counters are taken and cleared in phase 1, and an increment
+in that cycle stays in the counter. Phases 7 and 8 serve software reads of the open set. A
+complete closed set is idle, so its reads are served in any cycle.
+
+- Inputs, busy samples and results are taken in phase 2 of each crossing, stream beats as they
+  come.
+- The drain continues the sweep where it stands, so every window keeps its 223-crossing rhythm
+  through a boundary. A first pass writes instead of adding, and an open-set row it has not written
+  reads zero. The longest wait of a front counter is the first pass of a new set, 226 crossings.
+- A closed-set read is answered 3 cycles after the request, an open-set read 3 to 11 cycles after.
+
+Histogrammer
+------------
+
+``gctp_histogram`` keeps the active ``HIST_SEL`` copies, the written flags and both RAM sets. Each set
+is a RAM of ORBIT words of 48 x 32 bits, read and written once per crossing for the bin of one event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``hist_rd_valid``, ``hist_rd_bin[11:0]``
+     - in
+     - read request for one bin of the closed set; held until the ack, low in the cycle after it
+   * - ``hist_rd_ack``, ``hist_rd_data[1535:0]``
+     - out
+     - one-cycle answer, channel c in bits 32c+31:32c, zero for a bin not visited in the block
+   * - ``hist_closed_ready``
+     - out
+     - the closed set has all its events
+
+Event n moves through stages taken in phase 9 of local crossings n to n+4 (bin and parity, then the
+TBP and TAP bits with the busy sample, the veto sources, the TAV bits), and its bin is read in phase 0
+of crossing n+5, added in phase 2 and written in phase 3. The selections of a block's first event
+load stage by stage, so the last events of the old block finish with the old selection. A
+software read takes any cycle the event leaves free and is answered one cycle after it is issued.
+``hist_closed_ready`` drops for one cycle at the change-over in crossing n0+5.
+
+Monitoring port
+---------------
+
+``gctp_mon_axi`` is the AXI4 slave. It decodes each beat, asks the counter engine for a group and the
+histogrammer for a bin, and serves the beats of a burst from the group or bin it holds, so sequential
+beats cost one request per four counters or per bin. It keeps the block-record queue, fed by
+``ev_block_closed`` with the ``st_lb_closed_*`` values, and drives ``st_mon_status``.
+
+The port keeps two counter groups and two bins, prefetches the next while it serves, and forms one
+beat per cycle into a two-entry response queue. A burst that starts in a histogram view takes three
+set-up cycles to find its bin and column (a multiply by a constant, no divider). The closed set is
+held unready from ``ev_block_closed`` until the counter engine has changed over, because the record
+of the closing block is queued three crossings before the change-over. Sequential closed-set reads
+run at 1.25 cycles per counter beat and 1.02 cycles per histogram beat.
+
+Calibration arbiter
+-------------------
+
+``gctp_cal_arbiter`` takes ``cal_req_sync``, the bunch-group word of event c+1 (``bg_bits_next``) and
+the schedule. It grants in local crossing c-1 for event c and holds ``cal_bits[3:0]`` (input 390 + q
+in bit q) and ``cal_type[3*TW_PORTS-1:0]`` for event c in local crossing c. It keeps its own active
+copies of ``CAL_CTRL``, ``CAL_TURN``, ``CAL_ENABLE`` and ``PORT_PARTITION``.
+
+The arbiter works on event c+1 in local crossing c: the request sample is taken in phase 0, the
+request histories are updated in phase 1, the slot is checked in phase 2, the pick is made in phase 3
+and the pointer moved in phase 4, and ``cal_bits`` and ``cal_type`` are registered at the end of the
+crossing. The turn check keeps a running residue of the orbit number modulo the modulus, stepped
+once per orbit. A new modulus is loaded with a residue computed by a serial divider (two bits per
+cycle) that starts when the boundary is decided.
+
+Readout builder
+---------------
+
+``gctp_readout`` takes ``in_bits[383:0]``, the TBP, TAP and TAV streams, ``res_l1a``, ``res_ttype``,
+``rec_l1id`` and the schedule, and drives ``m_axis_*``, ``readout_busy`` (valid in phase 9 of every
+crossing, read by the veto unit), ``st_ro_status`` and ``ev_readout_overflow``. For the stand-alone
+build it also gives ``ro_free_records[4:0]`` and ``ro_free_slots[6:0]`` as they stand.
+
+The data store has 96 crossing slots of eight 512-bit rows (six 256 x 256 macros), 80 for the windows
+of queued records and the rest for the most recent crossings, whose L1As are not decided yet. Every
+crossing takes a slot; a record keeps the slot numbers of its window, and a slot is free again when
+the newest record holding it has left. Each crossing has seven row writes and three row reads, so
+up to twelve beats can leave against ten. The header leaves about 46 cycles after the start of the
+L1A crossing, once ``rec_l1id`` is known.
+
+Monitors
+--------
+
+``gctp_monitor`` holds the reference counter on ``ref_clk`` and ``ref_rst_n``, the gate on the core
+clock, and the busy monitor on ``busy_sample``. It drives ``st_freq_count``, ``st_freq_valid``,
+``ev_freq_done`` and ``st_busy_fraction``.
+
+The reference count crosses into the core clock as Gray code through ``gctp_sync``, and so does the
+reference reset, which marks the gates it overlaps. The synchronizers of the reference count are
+outside the core reset, so the first gate after a core reset starts from a settled count.

@@ -148,7 +148,8 @@ Crossing numbers are sometimes needed ahead: the aligner and the generators prep
 crossing early, and the bunch-group word of event n is read two crossings early. These use the
 flywheel prediction. So the aligner and the generators work on the re-lock crossing, and the
 bunch-group unit on the re-lock crossing and the one after it, with the numbers these crossings would
-have had without the re-lock. The bunch-group bits of the first two events after the crossing lock
+have had without the re-lock. Likewise the calibration arbiter uses, on the re-lock crossing, the
+orbit count that crossing would have had. The bunch-group bits of the first two events after the crossing lock
 are zero, because no prediction existed when they were read.
 
 Trigger inputs
@@ -434,13 +435,16 @@ Events belong to the block of their event crossing. Block 0 starts at the crossi
 closes only at an orbit boundary: the crossing numbered 0 is the first crossing of the new block.
 
 At phase 0 of each local crossing numbered ORBIT - 3 the sequencer decides whether the next crossing
-numbered 0 starts a new block. A boundary is decided when the block is due and the previous closed
-block has been released (or no block has closed since reset). The block is due when a close request is
+numbered 0 starts a new block. A boundary is decided when the block is due, the previous closed
+block has been released (or no block has closed since reset) and the drain of its counter set has
+ended (see the counters). The block is due when a close request is
 pending (``LB_CMD.close``) or when ``LB_CTRL.auto`` is set and the block already holds
 ``LB_ORBITS`` orbits counting the current one (a value of 0 acts as 1). Every orbit that starts in
 the block counts, also one started by a re-lock or one with a missing pulse. A due block that waits
-for release sets ``LB_STATUS.waiting`` and, at every such decision point, ``STATUS.boundary_waiting``,
-and is decided at the first decision point after the release.
+for release or for the drain sets ``LB_STATUS.waiting`` and, at every such decision point,
+``STATUS.boundary_waiting``, and is decided at the first decision point after both. A release
+written before the drain has ended is taken at once (``LB_STATUS.unreleased`` clears), and the next
+boundary still waits for the drain.
 
 At the decision the armed groups (``LB_ARM``) are latched and their bits cleared, and the close request
 is cleared. At the boundary:
@@ -567,11 +571,11 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
      - ``STATUS``
      - W1C
      - [0] phase_error, [1] early_orbit, [2] missing_orbit, [3] relock, [4] align_error, [5]
-       block_closed, [6] boundary_waiting, [7] readout_overflow, [8] freq_done
+       block_closed, [6] boundary_waiting, [7] readout_overflow, [8] freq_done, [9] closed_ready
    * - 0x0000C
      - ``IRQ_MASK``
      - RW
-     - [8:0] as STATUS
+     - [9:0] as STATUS
    * - 0x00010
      - ``SCRATCH``
      - RW
@@ -747,7 +751,7 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
    * - 0x00884
      - ``RO_STATUS``
      - RO
-     - [4:0] records queued, [6:0] at [14:8] slots used, [16] readout busy
+     - [4:0] records queued, [14:8] slots used, [16] readout busy
    * - 0x00900
      - ``FREQ_GATE``
      - RW
@@ -775,7 +779,40 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
    * - 0x00B00
      - ``MON_STATUS``
      - RO
-     - [0] closed set drained, [5:1] block records queued
+     - [0] closed_ready, [5:1] block records queued, [6] record_lost
+   * - 0x00C00
+     - ``SA_CTRL``
+     - S
+     - [0] slave (stand-alone)
+   * - 0x00C04
+     - ``SA_UPSTREAM``
+     - RW
+     - [11:0] upstream BCR crossing (stand-alone)
+   * - 0x00C08
+     - ``SA_BUSY_THRESH``
+     - RW
+     - [4:0] records, [14:8] slots, reset 0x5010 (stand-alone)
+   * - 0x00C0C
+     - ``SA_STATUS``
+     - W1C
+     - [0] missing, [1] malformed, [2] lock_lost, [3] dropped; read-only [8] slave, [9] locked, [10]
+       busy_out, [11] threshold_busy (stand-alone)
+   * - 0x00C10
+     - ``SA_UP_ERRORS``
+     - RO
+     - [15:0] missing words, [31:16] malformed crossings, saturating (stand-alone)
+   * - 0x00C14
+     - ``SA_UP_DROPPED``
+     - RO
+     - [31:0] upstream L1As dropped, wrapping (stand-alone)
+   * - 0x00C20
+     - ``SA_PATTERN_CTRL``
+     - S
+     - [0] enable, [1] loop, [15:8] ports (stand-alone)
+   * - 0x00C24
+     - ``SA_PATTERN_RANGE``
+     - S
+     - [11:0] start crossing, [24:16] length (stand-alone)
    * - 0x10000 + 4(8t+k)
      - ``TERM_SELECT``
      - table
@@ -816,10 +853,10 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
      - ``BUNCH_GROUP``
      - table
      - [15:0] bits of crossing n, groups 0 to 15
-   * - 0x50000 + 4w
+   * - 0x50000 + 4(8k+p)
      - ``PATTERN``
      - table (stand-alone)
-     - pattern generator words
+     - [31:0] bits of port p in pattern entry k
 
 Host phases
 -----------
@@ -861,6 +898,24 @@ for event n is the one valid at the sample of local crossing n - 1. The grant se
 390 + q for event n, where q is the partition of port r, and the calibration field of port r for
 event n.
 
+Further rules:
+
+- The orbit count of event n is the ``ORBIT_NUMBER`` of crossing n. The arbiter prepares event n
+  in crossing n - 1 with the flywheel prediction, so for the event of a re-lock crossing it uses the
+  orbit count the flywheel predicted (the orbit count of crossing n - 1, plus one when the predicted
+  number of crossing n is 0). A turn K equal to or larger than the modulus never matches, so nothing
+  is granted.
+- The bunch-group bit is the one of the map word read for event n, from the bank active for event n.
+  It is zero for the first two events after the crossing lock.
+- ``CAL_CTRL``, ``CAL_TURN``, ``CAL_ENABLE`` and ``PORT_PARTITION`` are the active copies of event n's
+  block. A requester whose enable is clear is never granted, and its request history is still kept.
+- A requester whose port belongs to a partition the build does not have can be granted. Its timing
+  port shows the type, and no calibration input is set.
+- Only events are granted. At a core reset the pointer returns to requester 0, the sample history to
+  zero, and every requester to the released state.
+- A grant is made whatever the partition's veto. The calibration input then fires an item only
+  where software has built an item on it.
+
 Readout builder
 ---------------
 
@@ -868,7 +923,9 @@ Each L1A of a partition whose bit in ``RO_CTRL`` is set makes a record, sent on 
 (``tdata[127:0]``, ``tvalid``, ``tready``, ``tlast``). A record is a header beat and, for each
 crossing n - W to n + W of the window, 27 beats: beats 0 to 2 hold inputs 0 to 383 (bit j of the beat
 k is input 128k + j), beats 3 to 10 hold the TBP vector, 11 to 18 TAP, 19 to 26 TAV (item 128k + j in
-bit j of the k-th beat of the group, zero above ITEMS). ``tlast`` is on the last beat.
+bit j of the k-th beat of the group, zero above ITEMS). ``tlast`` is on the last beat. The crossings of
+a window are event crossings in time order, n - W first. A crossing of the window that is not an
+event (before the crossing lock) has all its bits zero.
 
 .. list-table::
    :header-rows: 1
@@ -890,10 +947,41 @@ bit j of the k-th beat of the group, zero above ITEMS). ``tlast`` is on the last
    * - 127:96
      - orbit number
 
+The header of the L1A of event n in partition q holds the L1A's L1ID, the crossing, block and orbit
+numbers of event n, and the trigger type of q for n. Other header bits are zero. ``RO_CTRL`` is a REGS
+register: the window and the enables of a record are the active copies of the block of its L1A. A
+window of 3 acts as 2.
+
 Records leave in the order of their L1As, and partitions of one crossing in increasing order. The
 queue holds 16 records and 80 crossings of data. ``tvalid`` is held with stable data until
-``tready``. Readout busy is raised while the free records or free crossing slots are fewer than those
-the L1As already decided can need. No record is lost or duplicated.
+``tready``. There is no gap rule: the builder may hold ``tvalid`` low between beats.
+
+*Readout busy.* A record holds a queue entry from the crossing in which its L1A is known (local
+crossing n + 3) until the handshake of its last beat. The record of partition p is queued in phase
+2 + p of that crossing and counts in ``RO_STATUS`` from phase 3 + p. Readout busy for the decision of
+event n, made in phase 9 of local crossing n + 2, is 1 when, with every handshake up to and
+including the clock edge that ends phase 7 of that crossing taken into account, fewer than PARTS
+entries are free, or fewer than 2W + 4 of the 80 crossing slots are free, where W is the window of
+event n's block. For this rule the used slots are every crossing from the first crossing of the
+oldest queued record's window to the decision crossing n + 2 (none when the queue is empty), so a
+record that waits keeps using up the store. Readout busy is exported to the veto unit as veto source
+1.
+
+A record fits when its queue entry is free and the crossings from the first crossing of the oldest
+queued record's window (its own, when the queue is empty) to the last crossing of its own window
+are at most 80. ``RO_STATUS.slots`` gives the crossings from the first crossing of the oldest queued
+record's window to the last crossing of the newest one's. The header's W field is the window in
+effect (a window of 3 reads 2).
+
+So when every partition whose readout is enabled also sets ``PART_CTRL.readout_busy_en``, no record
+is ever lost, whatever ``tready`` does. An L1A whose record does not fit (its partition does not
+enable readout busy) makes no record: the record is dropped whole and
+``STATUS.readout_overflow`` is set. ``RO_STATUS`` shows the queued records, the used slots and the
+readout busy as they stand.
+
+A core reset empties the queue and drops the record being sent, which is not completed, so a sink
+that is not reset with the core must drop its open packet. The first record after the reset is that
+of the first L1A after it.
 
 Counters
 --------
@@ -919,18 +1007,40 @@ Counters are 48 bits, one set per block parity, read through the monitoring port
      - partition q: k = 0 L1As, 1 events with tap_q, 2 events with veto_q (any source), 3 to 9 events
        with veto source k - 3 (table above); k = 10 to 15 read zero
 
-Every event of a block is counted in that block's set exactly once, whatever the flush schedule.
+Every counter counts events only, each event at most once, and every event of a block is counted in
+that block's set exactly once, whatever the flush schedule. Counters that the build does not have
+(items, inputs of absent ports, busy inputs and partitions beyond the build) read zero. Indices above
+3,567 are unmapped.
 
-The dead-time correction factor of a block is the live fraction that normalizes cross sections.
-Software computes it in two ways, which must agree within statistics:
+*Sets and drain.* Each block parity has its own set. The events of a block reach the counter engine
+over three crossings, so the engine changes over when the first event n0 of a new block has reached
+it on its longest path: in local crossing n0 + 3 the set of the new block becomes the open set, the
+set of the block that just closed becomes the closed set, and the drain of the closed set starts.
+Until then the open set is still that of the closing block. The drain ends
+once every event of the closing block has reached the set's RAM, within one flush pass: the drain
+ends by local crossing n0 + 230 in the central build, n0 + 74 in the stand-alone build and n0 + 16
+in the formal build. In the cycle it ends ``MON_STATUS.closed_ready`` and ``STATUS.closed_ready``
+are set. ``MON_STATUS.closed_ready`` is cleared in the cycle the boundary queues the closing block's
+record, so software that sees the record never reads the set of the block before it, and it is 0
+after reset until the first drain ends. In the formal build the drain outlasts the decision point of
+the first orbit, so a block there lasts at least two orbits. A read of the closed set while
+``MON_STATUS.closed_ready`` is 0 is answered SLVERR with data zero. The next boundary is not decided
+before the drain has ended (see the block sequencer). After a core reset the first boundary also
+waits until the first flush pass of block 0 has ended, at most 240 crossings after the crossing
+lock, so a set is never drained before its first pass has written every counter.
+
+*Open set.* A read of the open set returns the value flushed so far in this block: never more than
+the block's events up to the read, and zero for a counter the first flush pass of the block has not
+reached. It never returns a count of an earlier block. A software read waits at most one crossing.
+
+*Dead-time correction factor.* The correction factor of a block is the live fraction that
+normalizes cross sections. Software computes it in two ways, which must agree within statistics:
 
 - From item counts: for a luminosity item i of partition q, f = TAV_i / TAP_i.
 - From per-bunch dead-time: with histogram channels holding, per crossing number b, the TAP of item
-  i (a_b) and the veto of partition q (v_b), and N the orbits of the block, f = sum over b of
-  a_b (1 - v_b / N) / sum over b of a_b. This weights the live fraction of each bunch by its
-  luminosity. A
-read of the open set returns the value flushed so far in this block, and zero for a counter the first
-flush pass of the block has not reached. A software read waits at most one crossing.
+  i (a_b) and the veto of partition q with every source (v_b), and N the orbits of the block, f =
+  sum over b of a_b (1 - v_b / N) / sum over b of a_b. This weights the live fraction of each bunch by
+  its luminosity.
 
 Histogrammer
 ------------
@@ -941,11 +1051,27 @@ Each of 48 channels counts, per crossing number, the events of a block where its
 [8:4]), [22:16] veto source mask for kind 4. Bins are 32 bits. A bin not visited by any event of the
 block reads zero.
 
+- Kind 4 is set for event n when any veto source s of partition q with mask bit s set is set for n. A
+  mask of zero never counts.
+- Kind 5 uses the decision busy sample of event n, as the busy counters do.
+- Kinds 6 and 7, an item index at or above ITEMS, a partition at or above PARTS and a busy input at or
+  above TW_PORTS never count.
+- The bin of event n is its crossing number. A bin is written for every event of the block whether a
+  channel counts or not, so after a re-lock, an early or missing orbit pulse or a core reset a bin
+  that no event of the block visited reads zero and a visited bin holds only this block's counts.
+- ``HIST_SEL`` is in the HISTOGRAM group: the selection of a block is the active copy of its first
+  event, and changes only at a boundary where the group swaps.
+- Sets follow the counters: the histogram set of a block is closed together with its counter set,
+  and ``MON_STATUS.closed_ready`` covers both. Software reads only the closed set.
+
 Monitoring port
 ---------------
 
-``s_axi_*`` is an AXI4 slave with a 24-bit byte address and 64-bit data. Reads accept INCR bursts of
-up to 256 beats; writes are answered SLVERR.
+``s_axi_*`` is an AXI4 slave with a 24-bit byte address and 64-bit data (``awid``, ``awaddr``,
+``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``,
+``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``,
+``arsize``, ``arburst``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``,
+``rvalid``, ``rready``; IDs are 4 bits).
 
 .. list-table::
    :header-rows: 1
@@ -956,13 +1082,41 @@ up to 256 beats; writes are answered SLVERR.
      - counter k of the closed set, bits 47:0
    * - 0x010000 + 8k
      - counter k of the open set
-   * - 0x020000
-     - block-record queue: a read of two beats pops one record (beat 0: [31:0] number, [63:32] first
-       orbit; beat 1: [31:0] orbit count); an empty queue reads zero with bit 63 of beat 1 set
+   * - 0x020000, 0x020008
+     - block-record queue, beats 0 and 1 of the oldest record
    * - 0x100000 + 8(24b + c)
      - closed histogram set, crossing b, channels 2c (bits 31:0) and 2c+1 (bits 63:32)
    * - 0x200000 + 8(12b + c)
-     - packed view: crossing b, channels 4c to 4c+3, 16 bits each, saturating at 65,535
+     - packed view: crossing b, channels 4c to 4c+3 (channel 4c + j in bits 16j+15:16j), 16 bits each,
+       saturating at 65,535
+
+- Reads accept INCR bursts of 1 to 256 beats with ``arsize`` 3. Bursts are served one at a time, in
+  order, and a new read address is accepted after the last beat of the previous burst has been
+  taken. Every beat carries ``rid`` = ``arid`` and ``rlast`` on the last beat. ``rvalid`` is held
+  with stable data until ``rready``.
+- Each beat is decoded on its own address (address bits 2:0 ignored), so a burst may run from one
+  region into the next or into unmapped space. A beat is answered from the state at the time the
+  port fetches it, which is before its handshake and after the address handshake of its burst. A beat at an unmapped address, a beat of a burst with
+  another size or burst type, and a closed-set beat while ``MON_STATUS.closed_ready`` is 0 return
+  SLVERR with data zero. Other beats return OKAY. Crossings b at or above ORBIT are unmapped.
+- Writes are refused: the address is accepted, every data beat up to ``wlast`` is taken, and one
+  response with ``bid`` = ``awid`` and SLVERR follows. Nothing changes. Reads and writes proceed
+  independently.
+- While ``rst_n`` is low no ready or valid output of the port is high. A burst cut by a core reset
+  gets no further beats, so a master that is not reset with the core must drop it.
+- Block records: the boundary queues the closed block's record (number, first orbit, orbit count). A
+  beat at 0x020000 returns [31:0] number and [63:32] first orbit of the oldest record, and a beat at
+  0x020008 returns [31:0] orbit count and removes the record. An empty queue reads zero, with bit 63
+  set in the beat at 0x020008. A beat at 0x020008 that follows a beat at 0x020000 in the same burst
+  always belongs to the record that beat returned, or reads empty if that beat found the queue
+  empty. So a burst of two beats at 0x020000 reads and removes one record. The queue holds 16
+  records. A record that finds it full is dropped and sets ``MON_STATUS.record_lost``, which clears
+  only at reset; a record that arrives in the cycle a full queue gives one up is kept. A core reset
+  empties the queue. Software reads both beats of a record in one burst: a lone beat at 0x020008
+  removes the oldest record, which may have arrived after an earlier beat at 0x020000 found the
+  queue empty.
+
+``MON_STATUS``: [0] closed_ready, [5:1] block records queued, [6] record_lost.
 
 Monitors
 --------
@@ -972,30 +1126,216 @@ count in ``FREQ_COUNT``, setting ``FREQ_STATUS.valid`` and ``STATUS.freq_done``.
 f = N x 100 MHz / count. The busy monitor counts the crossings with each synchronized busy input set
 over back-to-back intervals of 2^k crossings and holds the last result in ``BUSY_FRACTION``.
 
+- The reference counter runs on ``ref_clk`` and reaches the core in Gray code through a two-flop
+  synchronizer. Gates follow back to back from the phase lock, each N crossings long, counted at
+  phase 0 (a gate of 0 acts as 1). ``FREQ_GATE`` is read at the start of each gate. The count of a
+  gate is the difference of the synchronized reference counts at its start and end, so it is within
+  one count of the true number of reference edges in the gate. At 40.08 MHz and a gate of 4,096
+  crossings the count is about 10,219.
+- A reference reset marks the gate in progress invalid: ``FREQ_STATUS.valid`` reads 0 from the
+  reset until the first gate that starts after the reset has ended, and the gates that overlap the
+  reset leave ``FREQ_COUNT`` unchanged. The reference reset reaches the core through a synchronizer,
+  so a reset that ends or begins within 8 core cycles of a gate's start or end may or may not count
+  as overlapping that gate. A core reset clears ``FREQ_COUNT`` and ``FREQ_STATUS.valid``,
+  and the gates restart at the next phase lock. The reference counter keeps running through a core
+  reset.
+- The busy monitor counts, for each local crossing from the crossing lock on, the busy sample taken
+  at phase 0 of that crossing (the sample the veto uses for the decision made in it). Intervals
+  follow back to back from the crossing lock, the lock crossing's own sample included, and a
+  re-lock does not restart them. k is
+  read at the start of each interval. At the end of an interval the counts of all ports are copied to
+  ``BUSY_FRACTION`` together. They read zero until the first interval has ended, and a core reset
+  clears them.
+
 Stand-alone build
 -----------------
 
-The stand-alone build has 256 items, one partition, 8 input ports and 8 timing ports with their busy
-and calibration inputs, and the same registers. It adds an SRAM pattern generator that can replace
-the aligner inputs, and a slave mode.
+The stand-alone build runs the same core at 256 items, one partition, 8 input ports and 8 timing
+ports, each timing port with its busy input and calibration requester. Every register, table and
+rule above holds for it at these sizes. It adds an SRAM pattern generator that can replace the
+aligner output of chosen ports, and a slave mode in which an upstream processor's timing word sets
+the crossing number, BCR, ECR and L1A. Its own busy goes back to the upstream processor on
+``busy_out``.
+
+Ports
+~~~~~
+
+The top ``gctp_standalone`` has the ports of the central build at the stand-alone widths, and three
+more.
 
 .. list-table::
    :header-rows: 1
 
    * - port
-     - direction
+     - width
      - description
+   * - ``s_in_valid``, ``s_in_parity``
+     - 8
+     - as in the central build, ports 0 to 7
+   * - ``s_in_data``, ``s_in_tag``
+     - 256, 96
+     - as in the central build, ports 0 to 7
+   * - ``busy_in``, ``cal_req_in``
+     - 8, 24
+     - busy inputs and calibration requesters 0 to 7, asynchronous
+   * - ``m_tw_data``
+     - 128
+     - timing words of ports 0 to 7
    * - ``s_tw_in_valid``
-     - in
-     - upstream timing word strobe, once per crossing
-   * - ``s_tw_in_data[15:0]``
-     - in
-     - upstream timing word, same format as the timing word
+     - 1
+     - upstream timing word strobe, at most one per crossing, at any phase, on ``clk``
+   * - ``s_tw_in_data``
+     - 16
+     - upstream timing word, in the timing word format
    * - ``busy_out``
-     - out
-     - OR of this processor's busy
+     - 1
+     - busy returned to the upstream processor, from a flop on ``clk``
 
-In slave mode the crossing, BCR, ECR and L1A come from the upstream word: the upstream BCR locks the
-crossing counter, the upstream L1A replaces the local decision, and ``busy_out`` is raised while the
-local veto sources or the readout queue threshold (a programmable number of free records and slots,
-covering the full round trip to the upstream processor) are active.
+The other ports (clocks and resets, ``bc_strobe``, ``orbit_pulse``, ``m_tw_valid``, ``s_axil_*``,
+``s_axi_*``, ``m_axis_*``, ``irq``) are those of the central build.
+
+Stand-alone registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The registers ``SA_CTRL`` to ``SA_PATTERN_RANGE`` (0x00C00 to 0x00C24) and the ``PATTERN`` table
+are listed in the register map. They exist only in this build, and the central build answers them as
+unmapped. They are served through the table path of the control port, so every access to them, read
+or write, waits out the host hold window like a table access, and a write writes the whole word
+whatever ``WSTRB`` says. Other addresses from 0x00C00 to 0x00CFF are unmapped.
+
+``SA_STATUS`` bits 0 to 3 are set by their events and cleared by writing 1. An event in the same
+cycle as the clear leaves the bit set. ``SA_CTRL``, ``SA_PATTERN_CTRL`` and ``SA_PATTERN_RANGE``
+are REGS registers, and the ``PATTERN`` table swaps with the REGS group, so ``LB_ARM`` keeps its
+seven groups. A core reset returns every stand-alone register to its reset value, empties the
+upstream word stage and clears the upstream lock. The ``PATTERN`` contents survive a reset.
+
+Pattern generator
+~~~~~~~~~~~~~~~~~
+
+The pattern table holds 256 entries in each bank. An entry is one crossing of 256 input bits, 32 per
+port, and software writes its shadow bank word by word. For event n of a block whose active
+``SA_PATTERN_CTRL.enable`` is set, each port p whose bit 8+p is set in ``SA_PATTERN_CTRL`` presents
+the 32 bits of the current pattern entry, or zero while the generator is idle, instead of the
+aligner output. These bits replace the port's bits after the aligner's error mask and
+``ALIGN_MASK``. The aligner still checks and counts the port's words. Other ports are unchanged.
+The terms, the input counters and the readout records all see the replaced bits.
+
+The generator keeps a running flag and an entry number. For each event n, with x the crossing
+number of n and L the length (0 acts as 1, above 256 as 256):
+
+- At the first event of a block where the REGS group swaps, the running flag is cleared before the
+  event is processed.
+- When the generator is enabled and x equals S, entry 0 is presented and the generator runs, with
+  entry 1 next. A start crossing at or above ORBIT never matches.
+- Otherwise, while it runs, the next entry k is presented. After entry L-1 the generator goes back
+  to entry 0 when ``loop`` is set, and stops otherwise.
+- While it is stopped, or disabled, the replaced ports present zero.
+
+So without ``loop`` the L entries are played once per orbit from crossing S, and with ``loop`` they
+repeat back to back and restart at S in every orbit. A length that does not divide ORBIT is cut
+short at S. The generator prepares event n in local crossing n-1 with the flywheel prediction, as
+the aligner does, so the event of the crossing lock and the re-lock crossing are handled with the
+numbers those crossings would have had, and the event of the crossing lock is always idle.
+
+A new pattern, an enable, a port mask and a range take effect together, at the first event of a
+block where the REGS group swaps. The generator reads the entry of event n from the bank that is
+active for event n. The pattern RAM is read by the trigger path in phase 2 and accessed by the host
+in phases 5 and 6. A host write reads the row of its entry in phase 5 and writes it back in phase 6.
+Before the phase lock the host is served at once. Table addresses from 0x52000 to 0x5FFFF are
+unmapped.
+
+Slave mode
+~~~~~~~~~~
+
+The processor is in slave mode for event n when the active ``SA_CTRL.slave`` of n's block is set.
+``SA_CTRL.slave`` takes effect at a boundary where the REGS group swaps, like every S register,
+except that while the crossing counter is not locked the written value is used at once, so a
+processor that has no orbit pulse of its own can be put in slave mode after reset.
+
+*Upstream words.* An upstream word that arrives during local crossing c (any phase) belongs to
+local event c-1. A word carries the upstream processor's decision for one of its events, and the
+slave processor numbers its own events so that they match (see BCR below). The word of event n is
+used when n is decided, in local crossing n+2. Each crossing can bring one word:
+
+- A local crossing after the phase lock in which no word arrives is a *missing word*. It loses the
+  upstream lock. When its event is an event in slave mode it also counts in ``SA_UP_ERRORS`` and
+  sets ``SA_STATUS.missing``.
+- A second word in one crossing is dropped, and a word whose L1A bit is 0 and trigger type is not 0
+  is ignored. The event of an ignored word is treated like one with an all-zero word, and the lock
+  does not change. A crossing with either is *malformed*. When its event is an event in slave mode
+  it counts once in ``SA_UP_ERRORS`` and sets ``SA_STATUS.malformed``.
+- The partition and calibration fields of an upstream word are not used.
+
+*BCR and the crossing counter.* ``SA_UPSTREAM`` gives B, the crossing number that the upstream
+processor sends its BCR on (its ``BCR_CTRL.crossing``, with periodic BCR). Values at or above ORBIT
+act as 0. The slave interface makes its own orbit pulse from every upstream BCR, whether or not it
+is locked: the BCR of event n means that event n is numbered B, so the pulse is placed in the next
+local crossing that must then be numbered 0, which is local crossing c + d for a word presented in
+local crossing c = n+2, with d = (ORBIT - 2 - B) mod ORBIT, and d = ORBIT when that is 0. In slave
+mode the crossing counter takes this pulse instead of ``orbit_pulse``, under every rule of the phase
+and crossing lock (flywheel, early and missing orbits, re-lock with ``TIM_CTRL.relock_count``). The
+pulse of the first upstream BCR therefore locks the crossing counter up to one orbit later, and
+every count, histogram bin, record and timing word follows the upstream numbering.
+
+*Upstream lock.* The slave interface is locked once a BCR word arrives for an event that the
+crossing counter numbers B. It loses the lock on a missing word, and on a BCR word for an event with
+another number or for a crossing that is not an event. A loss sets ``SA_STATUS.lock_lost``. A later
+BCR word with the right number locks it again. The lock is tracked in both modes and shown in
+``SA_STATUS``.
+
+*Decision.* For an event n in slave mode, with the word of n applied after its own lock update:
+
+- when locked, the L1A of n is the word's L1A bit and the trigger type is the word's trigger type;
+- when not locked, or for a word that is missing or ignored, the L1A of n is 0;
+- an upstream L1A that is not used (not locked, or n is not an event) counts in ``SA_UP_DROPPED``
+  and sets ``SA_STATUS.dropped``;
+- the local veto sources are formed and counted as in local mode, but they do not stop the upstream
+  L1A; TAV of an item is its TAP AND the L1A;
+- simple dead-time and the leaky buckets take the upstream L1As as their L1As.
+
+*ECR, BCR and L1ID.* In slave mode the BCR and ECR fields of the timing word of event n are the BCR
+and ECR bits of n's upstream word, when locked, and zero otherwise. The ECR of n resets the event
+count of the partition and increments its ECR count by the L1ID rule, so an L1A on the ECR crossing
+gets the new ECR count and event count 0, and the L1IDs of the records follow the upstream
+processor's. The local BCR and ECR generators keep running, their requests are taken and cleared as
+in local mode, but their BCRs, ECRs and guard windows are not used for events in slave mode.
+
+*Mode change.* A change between local and slave mode at a boundary applies to every event of the new
+block: decision, timing word fields and ECR. The crossing counter takes its orbit pulse from the new
+source from local crossing 1 of the new block on. When the two sources do not agree on crossing 0,
+the pulses of the new source are early orbits, and the counter re-locks to them by the re-lock rule,
+with the orbit-error busy held as usual.
+
+busy_out
+~~~~~~~~
+
+``busy_out`` is high when any of these holds, and changes one cycle after its cause:
+
+- the veto of partition 0 for the last decided event (any veto source, as enabled), held from the
+  decision to the next one;
+- *threshold busy*: fewer than ``SA_BUSY_THRESH.records`` records or fewer than
+  ``SA_BUSY_THRESH.slots`` crossing slots of the readout builder are free, as they stand. The
+  free slots are the 80 less every crossing from the first crossing of the oldest queued record's
+  window up to the current local crossing, so a record that waits for ``tready`` uses up one more
+  slot each crossing. With no record queued all 80 are free;
+- slave mode is active in the current crossing and the upstream is not locked.
+
+It is set by the first clock edge of a core reset and stays high until the phase lock, and it is
+driven in local mode too.
+
+In slave mode the readout builder's own reserve cannot stop an upstream L1A, so the threshold must
+cover the L1As that the upstream processor can still send after ``busy_out`` rises. Let Lt be the
+link delay from the upstream ``m_tw_valid`` to ``s_tw_in_valid`` here and Lb the delay from
+``busy_out`` to the upstream ``busy_in``, both in core cycles. For an upstream processor of this
+design the L1As still sent come from at most R upstream event crossings, with
+
+    R = 12 + ceil((Lt + Lb) / 10)
+
+which counts six crossings from its decision to its timing word, up to two for its busy
+synchronizer and sample, three here from the word to the record, and both links. No record is lost
+when ``SA_BUSY_THRESH.records`` ≥ R + 1 and ``SA_BUSY_THRESH.slots`` ≥ R + 2W + 1, whatever the
+upstream L1A rate and ``m_axis_tready``. Because the queue holds 16 records, this covers Lt + Lb up
+to 30 cycles at one upstream L1A per crossing. With upstream simple dead-time D, R shrinks to the
+number of L1As that fit in R crossings. A threshold set too small loses records: the L1A that finds
+no free entry or too few free slots makes no record and sets ``STATUS.readout_overflow``, and its
+timing word, counts and L1ID are kept.

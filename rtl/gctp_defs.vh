@@ -85,7 +85,7 @@ localparam integer GCTP_GRP_BUNCH_GROUP = 5;
 localparam integer GCTP_GRP_HISTOGRAM = 6;
 
 // STATUS BITS
-localparam integer GCTP_STATUS_W = 9;
+localparam integer GCTP_STATUS_W = 10;
 localparam integer GCTP_ST_PHASE_ERROR = 0;
 localparam integer GCTP_ST_EARLY_ORBIT = 1;
 localparam integer GCTP_ST_MISSING_ORBIT = 2;
@@ -95,6 +95,7 @@ localparam integer GCTP_ST_BLOCK_CLOSED = 5;
 localparam integer GCTP_ST_BOUNDARY_WAITING = 6;
 localparam integer GCTP_ST_READOUT_OVERFLOW = 7;
 localparam integer GCTP_ST_FREQ_DONE = 8;
+localparam integer GCTP_ST_CLOSED_READY = 9;
 
 // HOST BUS
 localparam integer GCTP_AXIL_ADDR_W = 20;
@@ -169,6 +170,14 @@ localparam [19:0] GCTP_REG_BUSY_MON_CTRL = 20'h0090C;
 localparam [19:0] GCTP_REG_BUSY_FRACTION = 20'h00980;  // + 0x4 per port
 localparam [19:0] GCTP_REG_HIST_SEL = 20'h00A00;  // + 0x4 per channel
 localparam [19:0] GCTP_REG_MON_STATUS = 20'h00B00;
+localparam [19:0] GCTP_REG_SA_CTRL = 20'h00C00;  // stand-alone build only
+localparam [19:0] GCTP_REG_SA_UPSTREAM = 20'h00C04;
+localparam [19:0] GCTP_REG_SA_BUSY_THRESH = 20'h00C08;
+localparam [19:0] GCTP_REG_SA_STATUS = 20'h00C0C;
+localparam [19:0] GCTP_REG_SA_UP_ERRORS = 20'h00C10;
+localparam [19:0] GCTP_REG_SA_UP_DROPPED = 20'h00C14;
+localparam [19:0] GCTP_REG_SA_PATTERN_CTRL = 20'h00C20;
+localparam [19:0] GCTP_REG_SA_PATTERN_RANGE = 20'h00C24;
 
 // TABLE REGIONS (byte addresses)
 localparam [19:0] GCTP_TAB_TERM_SELECT = 20'h10000;
@@ -189,3 +198,11 @@ localparam [3:0] GCTP_RELOCK_RESET = 4'd3;
 localparam [23:0] GCTP_LB_ORBITS_RESET = 24'd1;
 localparam [23:0] GCTP_FREQ_GATE_RESET = 24'd4096;
 localparam [4:0] GCTP_BUSY_MON_RESET = 5'd12;
+localparam [31:0] GCTP_SA_BUSY_THRESH_RESET = 32'h0000_5010;  // 16 records, 80 slots
+
+// STAND-ALONE BUILD
+localparam integer GCTP_SA_UNITS = 2;  // host units behind the stand-alone decode
+localparam integer GCTP_SA_SLAVE = 0;
+localparam integer GCTP_SA_PATTERN = 1;
+localparam integer GCTP_PATTERN_ENTRIES = 256;
+localparam integer GCTP_PATTERN_PORTS = 8;

@@ -274,6 +274,25 @@ module gctp_readout_chk #(
     end
   end
 
+  // PROGRESS WHILE TREADY IS HIGH
+  // A record waits for its rows until local crossing n + 7 and is then read at three or more rows
+  // per crossing, so with TREADY held high some record must end well inside the limit. This
+  // catches a record that is never sent at the end of a run, where no later header would show it.
+  localparam int PROGRESS_LIMIT = 1000;
+  int unsigned stall_cycles;
+  bit records_waiting;
+
+  always @(posedge clk) begin
+    records_waiting = beat_count != 0;
+    foreach (expected[i]) if (!expected[i].dropped) records_waiting = 1'b1;
+    if (!rst_n || !m_axis_tready || !records_waiting || (beat && m_axis_tlast)) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_cycles < PROGRESS_LIMIT)
+  else $error("no record ended in %0d cycles with TREADY high and records queued", PROGRESS_LIMIT);
+
   final begin
     int waiting;
     waiting = 0;

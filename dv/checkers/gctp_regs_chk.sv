@@ -69,8 +69,8 @@ module gctp_regs_chk #(
     input wire [48*32-1:0] cfg_hist_sel,
 
     // INTERNAL STATE
-    input wire [8:0] status,
-    input wire [8:0] irq_mask
+    input wire [9:0] status,
+    input wire [9:0] irq_mask
 );
 
   // OPEN ACCESSES

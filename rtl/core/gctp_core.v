@@ -87,7 +87,12 @@ module gctp_core #(
     input wire m_axis_tready,
     output wire m_axis_tlast,
 
-    output wire irq
+    output wire irq,
+
+    // UPSTREAM TIMING WORD AND BUSY, STAND-ALONE BUILD
+    input wire s_tw_in_valid,
+    input wire [15:0] s_tw_in_data,
+    output wire busy_out
 );
 
   `include "gctp_defs.vh"
@@ -121,6 +126,10 @@ module gctp_core #(
   wire [3:0] host_ack;
   wire [3:0] host_err;
   wire [4*32-1:0] host_rdata;
+  wire [1:0] sa_host_valid;
+  wire [1:0] sa_host_ack;
+  wire [1:0] sa_host_err;
+  wire [2*32-1:0] sa_host_rdata;
 
   // TIMING CONFIGURATION AND STATUS
   wire [3:0] cfg_relock_count;
@@ -202,6 +211,7 @@ module gctp_core #(
   wire [48*32-1:0] cfg_hist_sel;
 
   // TRIGGER PATH
+  wire [383:0] align_raw;
   wire [383:0] align_bits;
   wire [5:0] gen_bits;
   wire [3:0] cal_bits;
@@ -229,6 +239,42 @@ module gctp_core #(
   wire [2:0] tav_slot;
   wire [LANES-1:0] tav_bits;
   wire readout_busy;
+  wire [TW_PORTS-1:0] busy_sample;
+  wire [32*PARTS-1:0] rec_l1id;
+
+  // COUNTING AND PERIPHERY
+  wire cnt_rd_valid;
+  wire cnt_rd_open;
+  wire [9:0] cnt_rd_group;
+  wire cnt_rd_ack;
+  wire [191:0] cnt_rd_data;
+  wire cnt_closed_ready;
+  wire cnt_draining;
+  wire ev_closed_ready;
+  wire hist_rd_valid;
+  wire [11:0] hist_rd_bin;
+  wire hist_rd_ack;
+  wire [48*32-1:0] hist_rd_data;
+  wire hist_closed_ready;
+  wire [31:0] st_mon_status;
+  wire [31:0] st_ro_status;
+  wire ev_readout_overflow;
+  wire [4:0] ro_free_records;
+  wire [6:0] ro_free_slots;
+  wire [31:0] st_freq_count;
+  wire st_freq_valid;
+  wire ev_freq_done;
+  wire [32*TW_PORTS-1:0] st_busy_fraction;
+
+  // STAND-ALONE HOOKS
+  wire orbit_pulse_used;
+  wire [PARTS-1:0] dec_ecr_guard_used;
+  wire slave_dec_active;
+  wire slave_dec_l1a;
+  wire [7:0] slave_dec_ttype;
+  wire slave_res_active;
+  wire slave_res_bcr;
+  wire slave_res_ecr;
 
   // SYNCHRONIZED ASYNCHRONOUS INPUTS
   wire [TW_PORTS-1:0] busy_sync;
@@ -259,7 +305,8 @@ module gctp_core #(
       .PARTS(PARTS),
       .IN_PORTS(IN_PORTS),
       .TW_PORTS(TW_PORTS),
-      .STANDALONE(STANDALONE)
+      .STANDALONE(STANDALONE),
+      .SA_HOSTS(STANDALONE)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -289,6 +336,10 @@ module gctp_core #(
       .host_ack(host_ack),
       .host_err(host_err),
       .host_rdata(host_rdata),
+      .sa_host_valid(sa_host_valid),
+      .sa_host_ack(sa_host_ack),
+      .sa_host_err(sa_host_err),
+      .sa_host_rdata(sa_host_rdata),
       .cfg_relock_count(cfg_relock_count),
       .cfg_bcr_crossing(cfg_bcr_crossing),
       .cfg_bcr_periodic(cfg_bcr_periodic),
@@ -361,28 +412,30 @@ module gctp_core #(
       .cfg_cal_requesters(cfg_cal_requesters),
       .cfg_ro_window(cfg_ro_window),
       .cfg_ro_enable(cfg_ro_enable),
-      .st_ro_status(32'd0),
-      .ev_readout_overflow(1'b0),
+      .st_ro_status(st_ro_status),
+      .ev_readout_overflow(ev_readout_overflow),
       .cfg_freq_gate(cfg_freq_gate),
-      .st_freq_count(32'd0),
-      .st_freq_valid(1'b0),
-      .ev_freq_done(1'b0),
+      .st_freq_count(st_freq_count),
+      .st_freq_valid(st_freq_valid),
+      .ev_freq_done(ev_freq_done),
+      .ev_closed_ready(ev_closed_ready),
       .cfg_busy_mon_k(cfg_busy_mon_k),
-      .st_busy_fraction({32 * TW_PORTS{1'b0}}),
+      .st_busy_fraction(st_busy_fraction),
       .cfg_hist_sel(cfg_hist_sel),
-      .st_mon_status(32'd0)
+      .st_mon_status(st_mon_status)
   );
 
   // TIMING GENERATOR
   gctp_timing #(
       .PARTS(PARTS),
       .TW_PORTS(TW_PORTS),
-      .ORBIT(ORBIT)
+      .ORBIT(ORBIT),
+      .STANDALONE(STANDALONE)
   ) u_timing (
       .clk(clk),
       .rst_n(rst_n),
       .bc_strobe(bc_strobe),
-      .orbit_pulse(orbit_pulse),
+      .orbit_pulse(orbit_pulse_used),
       .phase(phase),
       .phase_locked(phase_locked),
       .xing_valid(xing_valid),
@@ -403,6 +456,10 @@ module gctp_core #(
       .res_l1a(res_l1a),
       .res_ttype(res_ttype),
       .cal_type(cal_type),
+      .cnt_draining(cnt_draining),
+      .slave_res_active(slave_res_active),
+      .slave_res_bcr(slave_res_bcr),
+      .slave_res_ecr(slave_res_ecr),
       .cfg_relock_count(cfg_relock_count),
       .cfg_bcr_crossing(cfg_bcr_crossing),
       .cfg_bcr_periodic(cfg_bcr_periodic),
@@ -428,6 +485,7 @@ module gctp_core #(
       .st_bcr_pending(st_bcr_pending),
       .st_ecr_pending(st_ecr_pending),
       .st_l1id(st_l1id),
+      .rec_l1id(rec_l1id),
       .st_lb_waiting(st_lb_waiting),
       .st_lb_unreleased(st_lb_unreleased),
       .st_lb_close_pending(st_lb_close_pending),
@@ -465,7 +523,7 @@ module gctp_core #(
       .cfg_tag_offset(cfg_align_tag_offset),
       .cfg_error_mask(cfg_align_error_mask),
       .cfg_bit_mask(cfg_align_bit_mask),
-      .align_bits(align_bits),
+      .align_bits(align_raw),
       .st_tag_errors(st_align_tag_errors),
       .st_parity_errors(st_align_parity_errors),
       .st_missing_words(st_align_missing_words),
@@ -491,11 +549,33 @@ module gctp_core #(
       .gen_bits(gen_bits)
   );
 
-  // Calibration inputs and types read zero until the calibration arbiter is built.
-  assign cal_bits = 4'd0;
-  assign cal_type = {3 * TW_PORTS{1'b0}};
+  // CALIBRATION ARBITER
+  gctp_cal_arbiter #(
+      .PARTS(PARTS),
+      .TW_PORTS(TW_PORTS)
+  ) u_cal_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .xing_bcid_next(xing_bcid_next),
+      .orbit_number(orbit_number),
+      .blk_decided(blk_decided),
+      .blk_swap(blk_swap),
+      .cal_req_sync(cal_req_sync),
+      .bg_bits_next(bg_bits_next),
+      .cfg_cal_group(cfg_cal_group),
+      .cfg_cal_enable(cfg_cal_enable),
+      .cfg_cal_modulus(cfg_cal_modulus),
+      .cfg_cal_turn(cfg_cal_turn),
+      .cfg_cal_requesters(cfg_cal_requesters),
+      .cfg_port_partition(cfg_port_partition),
+      .cal_bits(cal_bits),
+      .cal_type(cal_type)
+  );
 
-  assign in_bits  = {6'd0, cal_bits, gen_bits, align_bits};
+  assign in_bits = {6'd0, cal_bits, gen_bits, align_bits};
 
   // TERM AND ITEM MATRIX
   gctp_matrix #(
@@ -579,14 +659,12 @@ module gctp_core #(
       .tap_blk_first(tap_blk_first)
   );
 
-  // Readout busy is low until the readout builder is built.
-  assign readout_busy = 1'b0;
-
   // VETO
   gctp_veto #(
       .ITEMS(ITEMS),
       .PARTS(PARTS),
-      .BUSY_INPUTS(TW_PORTS)
+      .BUSY_INPUTS(TW_PORTS),
+      .STANDALONE(STANDALONE)
   ) u_veto (
       .clk(clk),
       .rst_n(rst_n),
@@ -595,7 +673,7 @@ module gctp_core #(
       .blk_swap(blk_swap),
       .dec_valid(dec_valid),
       .dec_blk_first(dec_blk_first),
-      .dec_ecr_guard(dec_ecr_guard),
+      .dec_ecr_guard(dec_ecr_guard_used),
       .dec_orbit_busy(dec_orbit_busy),
       .host_valid(host_valid[GCTP_HOST_VETO]),
       .host_write(host_write),
@@ -626,17 +704,170 @@ module gctp_core #(
       .res_veto_src(res_veto_src),
       .tav_valid(tav_valid),
       .tav_slot(tav_slot),
-      .tav_bits(tav_bits)
+      .tav_bits(tav_bits),
+      .busy_sample(busy_sample),
+      .slave_dec_active(slave_dec_active),
+      .slave_dec_l1a(slave_dec_l1a),
+      .slave_dec_ttype(slave_dec_ttype)
+  );
+
+  // READOUT BUILDER
+  gctp_readout #(
+      .ITEMS(ITEMS),
+      .PARTS(PARTS)
+  ) u_readout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .xing_bcid(xing_bcid),
+      .orbit_number(orbit_number),
+      .blk_number(blk_number),
+      .blk_first(blk_first),
+      .blk_swap(blk_swap),
+      .align_bits(align_bits),
+      .tbp_valid(tbp_valid),
+      .tbp_slot(tbp_slot),
+      .tbp_bits(tbp_bits),
+      .tap_valid(tap_valid),
+      .tap_slot(tap_slot),
+      .tap_bits(tap_bits),
+      .tav_valid(tav_valid),
+      .tav_slot(tav_slot),
+      .tav_bits(tav_bits),
+      .res_l1a(res_l1a),
+      .res_ttype(res_ttype),
+      .rec_l1id(rec_l1id),
+      .cfg_ro_window(cfg_ro_window),
+      .cfg_ro_enable(cfg_ro_enable),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast(m_axis_tlast),
+      .readout_busy(readout_busy),
+      .st_ro_status(st_ro_status),
+      .ev_readout_overflow(ev_readout_overflow),
+      .ro_free_records(ro_free_records),
+      .ro_free_slots(ro_free_slots)
+  );
+
+  // COUNTER ENGINE
+  gctp_counters #(
+      .ITEMS(ITEMS),
+      .PARTS(PARTS),
+      .IN_PORTS(IN_PORTS),
+      .TW_PORTS(TW_PORTS)
+  ) u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .blk_parity(blk_parity),
+      .dec_valid(dec_valid),
+      .dec_blk_first(dec_blk_first),
+      .in_bits(in_bits),
+      .tbp_valid(tbp_valid),
+      .tbp_slot(tbp_slot),
+      .tbp_bits(tbp_bits),
+      .tbp_blk_first(tbp_blk_first),
+      .tap_valid(tap_valid),
+      .tap_slot(tap_slot),
+      .tap_bits(tap_bits),
+      .tap_blk_first(tap_blk_first),
+      .tav_valid(tav_valid),
+      .tav_slot(tav_slot),
+      .tav_bits(tav_bits),
+      .busy_sample(busy_sample),
+      .res_l1a(res_l1a),
+      .res_tap_or(res_tap_or),
+      .res_veto(res_veto),
+      .res_veto_src(res_veto_src),
+      .cnt_rd_valid(cnt_rd_valid),
+      .cnt_rd_open(cnt_rd_open),
+      .cnt_rd_group(cnt_rd_group),
+      .cnt_rd_ack(cnt_rd_ack),
+      .cnt_rd_data(cnt_rd_data),
+      .cnt_closed_ready(cnt_closed_ready),
+      .cnt_draining(cnt_draining),
+      .ev_closed_ready(ev_closed_ready)
+  );
+
+  // HISTOGRAMMER
+  gctp_histogram #(
+      .ITEMS(ITEMS),
+      .PARTS(PARTS),
+      .TW_PORTS(TW_PORTS),
+      .ORBIT(ORBIT)
+  ) u_histogram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .xing_bcid(xing_bcid),
+      .blk_parity(blk_parity),
+      .blk_first(blk_first),
+      .blk_swap(blk_swap),
+      .dec_valid(dec_valid),
+      .dec_blk_first(dec_blk_first),
+      .tbp_valid(tbp_valid),
+      .tbp_slot(tbp_slot),
+      .tbp_bits(tbp_bits),
+      .tbp_blk_first(tbp_blk_first),
+      .tap_valid(tap_valid),
+      .tap_slot(tap_slot),
+      .tap_bits(tap_bits),
+      .tap_blk_first(tap_blk_first),
+      .tav_valid(tav_valid),
+      .tav_slot(tav_slot),
+      .tav_bits(tav_bits),
+      .busy_sample(busy_sample),
+      .res_veto_src(res_veto_src),
+      .cfg_hist_sel(cfg_hist_sel),
+      .hist_rd_valid(hist_rd_valid),
+      .hist_rd_bin(hist_rd_bin),
+      .hist_rd_ack(hist_rd_ack),
+      .hist_rd_data(hist_rd_data),
+      .hist_closed_ready(hist_closed_ready)
+  );
+
+  // MONITORS
+  gctp_monitor #(
+      .TW_PORTS(TW_PORTS)
+  ) u_monitor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ref_clk(ref_clk),
+      .ref_rst_n(ref_rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .busy_sample(busy_sample),
+      .cfg_freq_gate(cfg_freq_gate),
+      .cfg_busy_mon_k(cfg_busy_mon_k),
+      .st_freq_count(st_freq_count),
+      .st_freq_valid(st_freq_valid),
+      .ev_freq_done(ev_freq_done),
+      .st_busy_fraction(st_busy_fraction)
   );
 
   // MONITORING PORT
-  // The counter engine and histogrammer are not built yet: every monitoring access is refused.
-  gctp_axi_reject u_mon_reject (
+  gctp_mon_axi #(
+      .ORBIT(ORBIT)
+  ) u_mon_axi (
       .clk(clk),
       .rst_n(rst_n),
       .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
       .s_axi_wlast(s_axi_wlast),
       .s_axi_wvalid(s_axi_wvalid),
       .s_axi_wready(s_axi_wready),
@@ -645,7 +876,10 @@ module gctp_core #(
       .s_axi_bvalid(s_axi_bvalid),
       .s_axi_bready(s_axi_bready),
       .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
       .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
       .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(s_axi_arready),
       .s_axi_rid(s_axi_rid),
@@ -653,51 +887,110 @@ module gctp_core #(
       .s_axi_rresp(s_axi_rresp),
       .s_axi_rlast(s_axi_rlast),
       .s_axi_rvalid(s_axi_rvalid),
-      .s_axi_rready(s_axi_rready)
+      .s_axi_rready(s_axi_rready),
+      .cnt_rd_valid(cnt_rd_valid),
+      .cnt_rd_open(cnt_rd_open),
+      .cnt_rd_group(cnt_rd_group),
+      .cnt_rd_ack(cnt_rd_ack),
+      .cnt_rd_data(cnt_rd_data),
+      .cnt_closed_ready(cnt_closed_ready),
+      .hist_rd_valid(hist_rd_valid),
+      .hist_rd_bin(hist_rd_bin),
+      .hist_rd_ack(hist_rd_ack),
+      .hist_rd_data(hist_rd_data),
+      .hist_closed_ready(hist_closed_ready),
+      .ev_block_closed(ev_block_closed),
+      .st_lb_closed_number(st_lb_closed_number),
+      .st_lb_closed_first_orbit(st_lb_closed_first_orbit),
+      .st_lb_closed_orbits(st_lb_closed_orbits),
+      .st_mon_status(st_mon_status)
   );
 
-  // RECORDS
-  assign m_axis_tdata  = 128'd0;
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tlast  = 1'b0;
+  // STAND-ALONE BUILD
+  generate
+    if (STANDALONE != 0) begin : g_standalone
+      wire [32*IN_PORTS-1:0] pattern_bits;
 
-  // UNITS NOT BUILT YET
-  // These signals feed the counter engine, histogrammer, calibration arbiter, readout builder and
-  // monitors, which are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_periphery = ^{
-    ref_clk,
-    ref_rst_n,
-    s_axi_awaddr,
-    s_axi_awlen,
-    s_axi_awsize,
-    s_axi_awburst,
-    s_axi_wdata,
-    s_axi_wstrb,
-    s_axi_araddr,
-    s_axi_arsize,
-    s_axi_arburst,
-    m_axis_tready,
-    blk_parity,
-    cal_req_sync,
-    bg_bits_next,
-    cfg_cal_group,
-    cfg_cal_enable,
-    cfg_cal_modulus,
-    cfg_cal_turn,
-    cfg_cal_requesters,
-    cfg_ro_window,
-    cfg_ro_enable,
-    cfg_freq_gate,
-    cfg_busy_mon_k,
-    cfg_hist_sel,
-    res_tap_or,
-    res_veto,
-    res_veto_src,
-    tav_valid,
-    tav_slot,
-    tav_bits
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+      gctp_slave_if #(
+          .PARTS(PARTS),
+          .ORBIT(ORBIT)
+      ) u_slave_if (
+          .clk(clk),
+          .rst_n(rst_n),
+          .phase(phase),
+          .phase_locked(phase_locked),
+          .xing_valid(xing_valid),
+          .xing_bcid(xing_bcid),
+          .blk_first(blk_first),
+          .blk_swap(blk_swap),
+          .orbit_pulse(orbit_pulse),
+          .orbit_pulse_sel(orbit_pulse_used),
+          .s_tw_in_valid(s_tw_in_valid),
+          .s_tw_in_data(s_tw_in_data),
+          .slave_dec_active(slave_dec_active),
+          .slave_dec_l1a(slave_dec_l1a),
+          .slave_dec_ttype(slave_dec_ttype),
+          .slave_res_active(slave_res_active),
+          .slave_res_bcr(slave_res_bcr),
+          .slave_res_ecr(slave_res_ecr),
+          .res_veto(res_veto),
+          .ro_free_records(ro_free_records),
+          .ro_free_slots(ro_free_slots),
+          .busy_out(busy_out),
+          .host_valid(sa_host_valid[GCTP_SA_SLAVE]),
+          .host_write(host_write),
+          .host_addr(host_addr),
+          .host_wdata(host_wdata),
+          .host_ack(sa_host_ack[GCTP_SA_SLAVE]),
+          .host_err(sa_host_err[GCTP_SA_SLAVE]),
+          .host_rdata(sa_host_rdata[32*GCTP_SA_SLAVE+:32])
+      );
+
+      gctp_pattern_gen #(
+          .PORTS(IN_PORTS)
+      ) u_pattern_gen (
+          .clk(clk),
+          .rst_n(rst_n),
+          .phase(phase),
+          .phase_locked(phase_locked),
+          .xing_valid(xing_valid),
+          .xing_bcid_next(xing_bcid_next),
+          .blk_decided(blk_decided),
+          .blk_swap(blk_swap),
+          .host_valid(sa_host_valid[GCTP_SA_PATTERN]),
+          .host_write(host_write),
+          .host_addr(host_addr),
+          .host_wdata(host_wdata),
+          .host_ack(sa_host_ack[GCTP_SA_PATTERN]),
+          .host_err(sa_host_err[GCTP_SA_PATTERN]),
+          .host_rdata(sa_host_rdata[32*GCTP_SA_PATTERN+:32]),
+          .align_bits(align_raw[32*IN_PORTS-1:0]),
+          .pattern_bits(pattern_bits)
+      );
+
+      // Local guard windows do not veto events in slave mode.
+      assign dec_ecr_guard_used = dec_ecr_guard & {PARTS{!slave_dec_active}};
+      assign align_bits = {align_raw[383:32*IN_PORTS], pattern_bits};
+    end else begin : g_central
+      assign orbit_pulse_used = orbit_pulse;
+      assign dec_ecr_guard_used = dec_ecr_guard;
+      assign align_bits = align_raw;
+      assign slave_dec_active = 1'b0;
+      assign slave_dec_l1a = 1'b0;
+      assign slave_dec_ttype = 8'd0;
+      assign slave_res_active = 1'b0;
+      assign slave_res_bcr = 1'b0;
+      assign slave_res_ecr = 1'b0;
+      assign sa_host_ack = 2'b00;
+      assign sa_host_err = 2'b00;
+      assign sa_host_rdata = 64'd0;
+      assign busy_out = 1'b0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_standalone = ^{ro_free_records, ro_free_slots, sa_host_valid, s_tw_in_valid,
+          s_tw_in_data};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
 endmodule

@@ -354,8 +354,12 @@ module gctp_mon_axi #(
   wire group_found = (|group_hit) || group_arrives;
   wire group_slot = group_arrives ? cnt_req_slot_reg : group_hit[1];
   wire group_demand = walk_reg && need_counter && !group_found;
+  // A prefetch is issued only when the burst reaches the next group, so that it never delays the
+  // request of a later burst by an open-set read slot.
+  wire [1:0] group_lanes_left = 2'd3 - group_lane;
+  wire burst_reaches_next = left_reg > {6'd0, group_lanes_left};
   wire group_prefetch = walk_reg && need_counter && group_found && (group != GROUP_LAST) &&
-      !(|group_next_hit) && !(counter_open && open_unstable);
+      burst_reaches_next && !(|group_next_hit) && !(counter_open && open_unstable);
   wire cnt_issue = !cnt_req_reg && (group_demand || group_prefetch);
   wire [191:0] group_data = group_arrives ? cnt_rd_data :
       group_slot ? group_data_reg[383:192] : group_data_reg[191:0];

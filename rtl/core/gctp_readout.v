@@ -324,11 +324,14 @@ module gctp_readout #(
   wire push_stage = phase_locked && (phase >= PH_PUSH) && (push_offset < PARTS[3:0]);
   wire [1:0] push_part = push_offset[1:0];
   reg [3:0] push_l1a;
+  reg [31:0] push_ttypes;  // padded to four partitions, so the select never leaves the vector
 
   always @(*) begin
     push_l1a = 4'd0;
+    push_ttypes = 32'd0;
     for (position = 0; position < PARTS; position = position + 1) begin
       push_l1a[position] = res_l1a[position];
+      push_ttypes[8*position+:8] = res_ttype[8*position+:8];
     end
   end
 
@@ -375,7 +378,7 @@ module gctp_readout #(
       .push_valid(push_valid),
       .push_part(push_part),
       .push_window(record_window),
-      .push_ttype(res_ttype[8*push_part+:8]),
+      .push_ttype(push_ttypes[8*push_part+:8]),
       .push_stamp(stamp_reg - 8'd3),
       .push_slots(push_slots),
       .push_accept(push_accept),

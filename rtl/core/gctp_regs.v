@@ -8,7 +8,9 @@ module gctp_regs #(
     parameter integer PARTS = 4,
     parameter integer IN_PORTS = 12,
     parameter integer TW_PORTS = 32,
-    parameter integer STANDALONE = 0
+    parameter integer STANDALONE = 0,
+    // The stand-alone host units are decoded only where they are attached.
+    parameter integer SA_HOSTS = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -42,6 +44,12 @@ module gctp_regs #(
     input wire [3:0] host_ack,
     input wire [3:0] host_err,
     input wire [4*32-1:0] host_rdata,
+
+    // STAND-ALONE HOST UNITS, SLAVE INTERFACE AND PATTERN GENERATOR
+    output wire [1:0] sa_host_valid,
+    input wire [1:0] sa_host_ack,
+    input wire [1:0] sa_host_err,
+    input wire [2*32-1:0] sa_host_rdata,
 
     // TIMING GENERATOR
     output wire [3:0] cfg_relock_count,
@@ -130,6 +138,7 @@ module gctp_regs #(
     input wire [31:0] st_freq_count,
     input wire st_freq_valid,
     input wire ev_freq_done,
+    input wire ev_closed_ready,
     output wire [4:0] cfg_busy_mon_k,
     input wire [32*TW_PORTS-1:0] st_busy_fraction,
     output wire [48*32-1:0] cfg_hist_sel,
@@ -218,12 +227,17 @@ module gctp_regs #(
   // SEQUENCER
   // Held accesses look at host_hold in the cycle before they take effect, so one can still land
   // in the first cycle of the window. The boundary decision comes a crossing later.
+  wire sa_select;
+  wire sa_done;
+  wire sa_error;
+  wire [31:0] sa_word;
   wire executing = state_reg == STATE_EXECUTE;
-  wire register_error = !sel_table && (!sel_register || (access_write && sel_read_only));
+  wire sel_host = sel_table || sa_select;
+  wire register_error = !sel_host && (!sel_register || (access_write && sel_read_only));
   wire register_wait = sel_register && access_write && sel_held && host_hold;
-  wire register_done = executing && !sel_table && !register_wait;
-  wire host_start = executing && sel_table && !host_hold;
-  wire host_done = (state_reg == STATE_HOST) && |(host_valid_reg & host_ack);
+  wire register_done = executing && !sel_host && !register_wait;
+  wire host_start = executing && sel_host && !host_hold;
+  wire host_done = (state_reg == STATE_HOST) && (|(host_valid_reg & host_ack) || sa_done);
   wire commit = register_done && access_write && !register_error;
 
   always @(posedge clk) begin
@@ -242,7 +256,8 @@ module gctp_regs #(
             state_reg <= STATE_IDLE;
           end else if (host_start) begin
             state_reg <= STATE_HOST;
-            host_valid_reg <= {{(GCTP_HOST_UNITS - 1) {1'b0}}, 1'b1} << sel_unit;
+            host_valid_reg <= sa_select ? {GCTP_HOST_UNITS{1'b0}} :
+                {{(GCTP_HOST_UNITS - 1) {1'b0}}, 1'b1} << sel_unit;
           end
         end
         default: begin
@@ -281,8 +296,57 @@ module gctp_regs #(
   assign host_wdata = access_wdata;
 
   assign access_done = register_done || host_done;
-  assign access_error = register_done ? register_error : |(host_valid_reg & host_err);
-  assign access_rdata = register_done ? register_rdata : host_word;
+  assign access_error = register_done ? register_error : (|(host_valid_reg & host_err) || sa_error);
+  assign access_rdata = register_done ? register_rdata : (host_word | sa_word);
+
+  // STAND-ALONE HOST UNITS
+  // The stand-alone registers and the pattern table take the table path, so they wait out the
+  // hold window and are written whole.
+  generate
+    if (STANDALONE != 0 && SA_HOSTS != 0) begin : g_standalone
+      wire hit_slave = access_start_addr[17:3] == GCTP_REG_SA_CTRL[19:5];
+      wire hit_pattern = (access_start_addr[17:3] == GCTP_REG_SA_PATTERN_CTRL[19:5]) ||
+          (access_start_addr[17:14] == GCTP_TAB_PATTERN[19:16]);
+      reg select_reg;
+      reg unit_reg;
+      reg [GCTP_SA_UNITS-1:0] valid_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          select_reg <= 1'b0;
+          unit_reg   <= 1'b0;
+          valid_reg  <= {GCTP_SA_UNITS{1'b0}};
+        end else begin
+          if (access_start) begin
+            select_reg <= hit_slave || hit_pattern;
+            unit_reg   <= hit_pattern;
+          end
+          if (host_start && select_reg) begin
+            valid_reg <= unit_reg ? 2'b10 : 2'b01;
+          end else if (host_done) begin
+            valid_reg <= {GCTP_SA_UNITS{1'b0}};
+          end
+        end
+      end
+
+      assign sa_select = select_reg;
+      assign sa_done = |(valid_reg & sa_host_ack);
+      assign sa_error = |(valid_reg & sa_host_err);
+      assign sa_word = (sa_host_rdata[31:0] & {32{valid_reg[GCTP_SA_SLAVE]}}) |
+          (sa_host_rdata[63:32] & {32{valid_reg[GCTP_SA_PATTERN]}});
+      assign sa_host_valid = valid_reg;
+    end else begin : g_central
+      assign sa_select = 1'b0;
+      assign sa_done = 1'b0;
+      assign sa_error = 1'b0;
+      assign sa_word = 32'd0;
+      assign sa_host_valid = 2'b00;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_sa = ^{sa_host_ack, sa_host_err, sa_host_rdata};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // REGISTER FILE
   gctp_regs_file #(
@@ -378,6 +442,7 @@ module gctp_regs #(
       .st_freq_count(st_freq_count),
       .st_freq_valid(st_freq_valid),
       .ev_freq_done(ev_freq_done),
+      .ev_closed_ready(ev_closed_ready),
       .cfg_busy_mon_k(cfg_busy_mon_k),
       .st_busy_fraction(st_busy_fraction),
       .st_mon_status(st_mon_status)

@@ -104,6 +104,7 @@ module gctp_regs_file #(
     input wire [31:0] st_freq_count,
     input wire st_freq_valid,
     input wire ev_freq_done,
+    input wire ev_closed_ready,
     output wire [4:0] cfg_busy_mon_k,
     input wire [32*TW_PORTS-1:0] st_busy_fraction,
     input wire [31:0] st_mon_status
@@ -196,7 +197,7 @@ module gctp_regs_file #(
 
   // FIELD MASKS
   localparam [31:0] RO_STATUS_MASK = 32'h0001_7F1F;
-  localparam [31:0] MON_STATUS_MASK = 32'h0000_003F;
+  localparam [31:0] MON_STATUS_MASK = 32'h0000_007F;
 
   // ADDRESS DECODE
   wire [19:0] addr = {load_addr, 2'b00};
@@ -607,6 +608,7 @@ module gctp_regs_file #(
 
   // STATUS AND INTERRUPT
   wire [GCTP_STATUS_W-1:0] status_events = {
+    ev_closed_ready,
     ev_freq_done,
     ev_readout_overflow,
     ev_boundary_waiting,

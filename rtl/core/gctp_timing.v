@@ -2,7 +2,8 @@
 module gctp_timing #(
     parameter integer PARTS = 4,
     parameter integer TW_PORTS = 32,
-    parameter integer ORBIT = 3564
+    parameter integer ORBIT = 3564,
+    parameter integer STANDALONE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -39,6 +40,14 @@ module gctp_timing #(
     // CALIBRATION TYPES, EVENT n IN LOCAL CROSSING n
     input wire [3*TW_PORTS-1:0] cal_type,
 
+    // COUNTER ENGINE
+    input wire cnt_draining,
+
+    // SLAVE MODE FIELDS, EVENT c-3 IN LOCAL CROSSING c
+    input wire slave_res_active,
+    input wire slave_res_bcr,
+    input wire slave_res_ecr,
+
     // CONFIGURATION
     input wire [3:0] cfg_relock_count,
     input wire [11:0] cfg_bcr_crossing,
@@ -67,6 +76,7 @@ module gctp_timing #(
     output wire st_bcr_pending,
     output wire [PARTS-1:0] st_ecr_pending,
     output wire [32*PARTS-1:0] st_l1id,
+    output wire [32*PARTS-1:0] rec_l1id,
     output wire st_lb_waiting,
     output wire st_lb_unreleased,
     output wire st_lb_close_pending,
@@ -147,6 +157,7 @@ module gctp_timing #(
       .relock_now(relock_now),
       .orbit_number(orbit_number),
       .relock_allow(relock_allow),
+      .cnt_draining(cnt_draining),
       .cfg_lb_auto(cfg_lb_auto),
       .cfg_lb_orbits(cfg_lb_orbits),
       .cmd_lb_close(cmd_lb_close),
@@ -196,7 +207,8 @@ module gctp_timing #(
   // EVENTS, L1ID AND TIMING WORDS
   gctp_timing_word #(
       .PARTS(PARTS),
-      .TW_PORTS(TW_PORTS)
+      .TW_PORTS(TW_PORTS),
+      .STANDALONE(STANDALONE)
   ) u_word (
       .clk(clk),
       .rst_n(rst_n),
@@ -217,12 +229,16 @@ module gctp_timing #(
       .res_l1a(res_l1a),
       .res_ttype(res_ttype),
       .cal_type(cal_type),
+      .slave_res_active(slave_res_active),
+      .slave_res_bcr(slave_res_bcr),
+      .slave_res_ecr(slave_res_ecr),
       .cfg_bcr_crossing(cfg_bcr_crossing),
       .cfg_bcr_periodic(cfg_bcr_periodic),
       .cmd_bcr_request(cmd_bcr_request),
       .cfg_port_partition(cfg_port_partition),
       .st_bcr_pending(st_bcr_pending),
       .st_l1id(st_l1id),
+      .rec_l1id(rec_l1id),
       .m_tw_valid(m_tw_valid),
       .m_tw_data(m_tw_data)
   );

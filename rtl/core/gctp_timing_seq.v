@@ -13,6 +13,9 @@ module gctp_timing_seq (
     input  wire [31:0] orbit_number,
     output wire        relock_allow,
 
+    // COUNTER ENGINE
+    input wire cnt_draining,
+
     // CONFIGURATION
     input  wire        cfg_lb_auto,
     input  wire [23:0] cfg_lb_orbits,
@@ -65,7 +68,8 @@ module gctp_timing_seq (
   wire [31:0] orbits_wanted = (cfg_lb_orbits == 24'd0) ? 32'd1 : {8'd0, cfg_lb_orbits};
   wire        due = close_pending_reg || auto_due_reg;
   wire        decision_point = tick && at_decision;
-  wire        decide_now = decision_point && due && !unreleased_reg;
+  wire        held_back = unreleased_reg || cnt_draining;
+  wire        decide_now = decision_point && due && !held_back;
   wire        boundary = wrap_next && decided_reg;
 
   // A re-lock in the decision cycle would renumber a crossing whose boundary is already taken.
@@ -95,12 +99,12 @@ module gctp_timing_seq (
       auto_due_reg      <= cfg_lb_auto && (orbits_reg >= orbits_wanted);
       arm_clear_reg     <= decide_now ? cfg_lb_arm : 7'd0;
       closed_reg        <= boundary;
-      waiting_event_reg <= decision_point && due && unreleased_reg;
+      waiting_event_reg <= decision_point && due && held_back;
 
       // requests
       close_pending_reg <= (close_pending_reg && !decide_now) || cmd_lb_close;
       if (decision_point) begin
-        waiting_reg <= due && unreleased_reg;
+        waiting_reg <= due && held_back;
       end
 
       // decision

@@ -1,7 +1,8 @@
 // Event pipeline of the timing generator, from the BCR to the timing words.
 module gctp_timing_word #(
     parameter integer PARTS = 4,
-    parameter integer TW_PORTS = 32
+    parameter integer TW_PORTS = 32,
+    parameter integer STANDALONE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -33,6 +34,11 @@ module gctp_timing_word #(
     // CALIBRATION TYPES, EVENT n IN LOCAL CROSSING n
     input wire [3*TW_PORTS-1:0] cal_type,
 
+    // SLAVE MODE FIELDS, EVENT c-3 IN LOCAL CROSSING c
+    input wire slave_res_active,
+    input wire slave_res_bcr,
+    input wire slave_res_ecr,
+
     // CONFIGURATION
     input wire [          11:0] cfg_bcr_crossing,
     input wire                  cfg_bcr_periodic,
@@ -42,6 +48,9 @@ module gctp_timing_word #(
     // STATUS
     output wire                st_bcr_pending,
     output wire [32*PARTS-1:0] st_l1id,
+
+    // L1ID OF AN L1A OF EVENT c-4 IN LOCAL CROSSING c
+    output wire [32*PARTS-1:0] rec_l1id,
 
     // TIMING WORDS
     output wire                   m_tw_valid,
@@ -102,7 +111,25 @@ module gctp_timing_word #(
 
   wire load_map = blk_first && blk_swap[GCTP_GRP_REGS];
   wire oldest_valid = early_valid_reg[EARLY_STAGES-1];
-  wire [PARTS-1:0] oldest_ecr = early_ecr_reg[EARLY_STAGES-1];
+  wire [PARTS-1:0] oldest_ecr;
+  wire oldest_bcr;
+
+  // SLAVE MODE
+  // In the stand-alone build the upstream word's BCR and ECR replace the local ones of an event in
+  // slave mode, in time for its L1ID update.
+  generate
+    if (STANDALONE != 0) begin : g_slave
+      assign oldest_ecr = slave_res_active ? {PARTS{slave_res_ecr}} : early_ecr_reg[EARLY_STAGES-1];
+      assign oldest_bcr = slave_res_active ? slave_res_bcr : early_bcr_reg[EARLY_STAGES-1];
+    end else begin : g_local
+      assign oldest_ecr = early_ecr_reg[EARLY_STAGES-1];
+      assign oldest_bcr = early_bcr_reg[EARLY_STAGES-1];
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_slave = ^{slave_res_active, slave_res_bcr, slave_res_ecr};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
   wire [PARTS-1:0] oldest_l1a = res_l1a & {PARTS{oldest_valid}};
 
   integer stage;
@@ -132,7 +159,7 @@ module gctp_timing_word #(
     end else if (step) begin
       // merge the veto results of event c-3
       late_valid_reg  <= {late_valid_reg[LATE_STAGES-2:0], oldest_valid};
-      late_bcr_reg    <= {late_bcr_reg[LATE_STAGES-2:0], early_bcr_reg[EARLY_STAGES-1]};
+      late_bcr_reg    <= {late_bcr_reg[LATE_STAGES-2:0], oldest_bcr};
       late_load_reg   <= {late_load_reg[LATE_STAGES-2:0], early_load_reg[EARLY_STAGES-1]};
       late_ecr_reg[0] <= oldest_ecr;
       late_l1a_reg[0] <= oldest_l1a;
@@ -165,8 +192,10 @@ module gctp_timing_word #(
   end
 
   // L1ID
-  reg [GCTP_ECRCNT_W-1:0] ecr_count_reg  [0:PARTS-1];
-  reg [ GCTP_EVCNT_W-1:0] event_count_reg[0:PARTS-1];
+  reg [GCTP_ECRCNT_W-1:0] ecr_count_reg[0:PARTS-1];
+  reg [GCTP_EVCNT_W-1:0] event_count_reg[0:PARTS-1];
+  reg [32*PARTS-1:0] rec_l1id_step_reg;
+  reg [32*PARTS-1:0] rec_l1id_reg;
 
   genvar part;
   generate
@@ -194,8 +223,27 @@ module gctp_timing_word #(
       end
 
       assign st_l1id[32*part+:32] = {ecr_count_reg[part], event_count_reg[part]};
+
+      // record L1ID, taken at the step that counts the event and held for its next crossing
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rec_l1id_step_reg[32*part+:32] <= 32'd0;
+          rec_l1id_reg[32*part+:32] <= 32'd0;
+        end else begin
+          if (step) begin
+            rec_l1id_step_reg[32*part+:32] <= ecr_here ?
+                {ecr_count_reg[part] + 1'b1, {GCTP_EVCNT_W{1'b0}}} :
+                {ecr_count_reg[part], event_count_reg[part]};
+          end
+          if (last) begin
+            rec_l1id_reg[32*part+:32] <= rec_l1id_step_reg[32*part+:32];
+          end
+        end
+      end
     end
   endgenerate
+
+  assign rec_l1id = rec_l1id_reg;
 
   // PORT MAP
   // The map of a block is taken from the shadow in its first crossing, inside the hold window, and
@@ -296,7 +344,7 @@ module gctp_timing_word #(
   assign dec_ecr_guard  = dec_guard_reg;
   assign dec_orbit_busy = dec_busy_reg;
   assign st_bcr_pending = bcr_pending_reg;
-  assign m_tw_valid     = tw_valid_reg;
+  assign m_tw_valid     = tw_valid_reg && rst_n;
   assign m_tw_data      = tw_data_reg;
 
 endmodule

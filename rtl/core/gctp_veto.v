@@ -2,7 +2,8 @@
 module gctp_veto #(
     parameter integer ITEMS = 1024,
     parameter integer PARTS = 4,
-    parameter integer BUSY_INPUTS = 32
+    parameter integer BUSY_INPUTS = 32,
+    parameter integer STANDALONE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -60,7 +61,15 @@ module gctp_veto #(
     // TAV STREAM, EVENT n IN LOCAL CROSSING n+3
     output wire tav_valid,
     output wire [2:0] tav_slot,
-    output wire [ITEMS/8-1:0] tav_bits
+    output wire [ITEMS/8-1:0] tav_bits,
+
+    // BUSY SAMPLE OF LOCAL CROSSING c, FOR THE DECISION OF EVENT c-2
+    output wire [BUSY_INPUTS-1:0] busy_sample,
+
+    // SLAVE MODE DECISION OF EVENT c-2, STAND-ALONE BUILD
+    input wire slave_dec_active,
+    input wire slave_dec_l1a,
+    input wire [7:0] slave_dec_ttype
 );
 
   // Shared definitions, most of them unused here
@@ -347,6 +356,37 @@ module gctp_veto #(
     end
   endgenerate
 
+  // SLAVE MODE
+  // In the stand-alone build the upstream L1A replaces the decision of partition 0.
+  wire [  PARTS-1:0] slave_active;
+  wire [  PARTS-1:0] slave_l1a;
+  wire [8*PARTS-1:0] slave_ttype;
+
+  generate
+    if (STANDALONE != 0) begin : g_slave
+      genvar q_slave;
+      for (q_slave = 0; q_slave < PARTS; q_slave = q_slave + 1) begin : g_part_slave
+        if (q_slave == 0) begin : g_first
+          assign slave_active[q_slave] = slave_dec_active;
+          assign slave_l1a[q_slave] = slave_dec_l1a;
+          assign slave_ttype[GCTP_TTYPE_W*q_slave+:GCTP_TTYPE_W] = slave_dec_ttype;
+        end else begin : g_other
+          assign slave_active[q_slave] = 1'b0;
+          assign slave_l1a[q_slave] = 1'b0;
+          assign slave_ttype[GCTP_TTYPE_W*q_slave+:GCTP_TTYPE_W] = {GCTP_TTYPE_W{1'b0}};
+        end
+      end
+    end else begin : g_local
+      assign slave_active = {PARTS{1'b0}};
+      assign slave_l1a = {PARTS{1'b0}};
+      assign slave_ttype = {8 * PARTS{1'b0}};
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_slave = ^{slave_dec_active, slave_dec_l1a, slave_dec_ttype};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // PARTITIONS
   genvar p;
   generate
@@ -381,7 +421,10 @@ module gctp_veto #(
           .res_ttype(res_ttype[GCTP_TTYPE_W*p+:GCTP_TTYPE_W]),
           .res_tap_or(res_tap_or[p]),
           .res_veto(res_veto[p]),
-          .res_veto_src(res_veto_src[GCTP_VETO_SRCS*p+:GCTP_VETO_SRCS])
+          .res_veto_src(res_veto_src[GCTP_VETO_SRCS*p+:GCTP_VETO_SRCS]),
+          .slave_active(slave_active[p]),
+          .slave_l1a(slave_l1a[p]),
+          .slave_ttype(slave_ttype[GCTP_TTYPE_W*p+:GCTP_TTYPE_W])
       );
     end
   endgenerate
@@ -432,8 +475,9 @@ module gctp_veto #(
     end
   end
 
+  assign busy_sample = busy_sample_reg;
   assign tav_valid = tav_valid_reg;
-  assign tav_slot  = tav_slot_reg;
-  assign tav_bits  = tav_bits_reg;
+  assign tav_slot = tav_slot_reg;
+  assign tav_bits = tav_bits_reg;
 
 endmodule

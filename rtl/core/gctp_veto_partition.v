@@ -39,7 +39,12 @@ module gctp_veto_partition #(
     output wire [7:0] res_ttype,
     output wire res_tap_or,
     output wire res_veto,
-    output wire [6:0] res_veto_src
+    output wire [6:0] res_veto_src,
+
+    // SLAVE MODE, THE UPSTREAM L1A REPLACES THE DECISION
+    input wire slave_active,
+    input wire slave_l1a,
+    input wire [7:0] slave_ttype
 );
 
   // Shared definitions, most of them unused here
@@ -147,7 +152,8 @@ module gctp_veto_partition #(
   wire [GCTP_VETO_SRCS-1:0] source = early_source_reg |
       ({{(GCTP_VETO_SRCS - 1) {1'b0}}, readout_busy & readout_busy_en} << GCTP_VETO_READOUT);
   wire veto = |source;
-  wire l1a = dec_valid & tap_or & ~veto;
+  wire l1a = dec_valid & (slave_active ? slave_l1a : tap_or & ~veto);
+  wire [GCTP_TTYPE_W-1:0] ttype = slave_active ? slave_ttype : tap_ttype;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,7 +164,7 @@ module gctp_veto_partition #(
       source_reg <= {GCTP_VETO_SRCS{1'b0}};
     end else if (decide) begin
       l1a_reg <= l1a;
-      ttype_reg <= l1a ? tap_ttype : {GCTP_TTYPE_W{1'b0}};
+      ttype_reg <= l1a ? ttype : {GCTP_TTYPE_W{1'b0}};
       tap_or_reg <= dec_valid & tap_or;
       veto_reg <= dec_valid & veto;
       source_reg <= dec_valid ? source : {GCTP_VETO_SRCS{1'b0}};

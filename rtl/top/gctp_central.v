@@ -67,6 +67,11 @@ module gctp_central (
     output wire irq
 );
 
+  // The upstream word and busy_out exist in the stand-alone build only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire busy_out_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gctp_core #(
       .ITEMS(1024),
       .TERMS(256),
@@ -140,7 +145,10 @@ module gctp_central (
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
-      .irq(irq)
+      .irq(irq),
+      .s_tw_in_valid(1'b0),
+      .s_tw_in_data(16'd0),
+      .busy_out(busy_out_unused)
   );
 
 endmodule

@@ -145,7 +145,7 @@ module regs_bench #(
   reg st_freq_valid;
   reg [32*TW_PORTS-1:0] st_busy_fraction;
   reg [31:0] st_mon_status;
-  reg [8:0] ev;  // STATUS events in bit order, bit 4 unused (from the aligner)
+  reg [9:0] ev;  // STATUS events in bit order, bit 4 unused (from the aligner)
   reg [IN_PORTS-1:0] ev_align_port_error;
 
   gctp_regs #(
@@ -262,6 +262,7 @@ module regs_bench #(
       .st_freq_count(st_freq_count),
       .st_freq_valid(st_freq_valid),
       .ev_freq_done(ev[8]),
+      .ev_closed_ready(ev[9]),
       .cfg_busy_mon_k(cfg_busy_mon_k),
       .st_busy_fraction(st_busy_fraction),
       .cfg_hist_sel(cfg_hist_sel),
@@ -303,11 +304,11 @@ module regs_bench #(
       20'h000, 20'h004: d.kind = K_RO;
       20'h008: begin
         d.kind = K_W1C;
-        d.mask = 32'h1FF;
+        d.mask = 32'h3FF;
       end
       20'h00C: begin
         d.kind = K_RW;
-        d.mask = 32'h1FF;
+        d.mask = 32'h3FF;
       end
       20'h010: begin
         d.kind = K_RW;
@@ -531,7 +532,7 @@ module regs_bench #(
       20'h884: v = st_ro_status & 32'h0001_7F1F;
       20'h904: v = st_freq_count;
       20'h908: v = {31'd0, st_freq_valid};
-      20'hB00: v = st_mon_status & 32'h3F;
+      20'hB00: v = st_mon_status & 32'h7F;
       default: ;
     endcase
     for (int q = 0; q < PARTS; q++) if (a == 20'h13C + 16 * q) v = st_l1id[32*q+:32];
@@ -752,7 +753,7 @@ module regs_bench #(
   bit prev_rvalid;
   bit prev_hold;
   bit [3:0] prev_host_valid;
-  bit [8:0] prev_events;
+  bit [9:0] prev_events;
   bit [IN_PORTS-1:0] prev_align_events;
   bit [6:0] prev_arm_clear;
   bit aw_open;
@@ -788,7 +789,7 @@ module regs_bench #(
       model_reset();
       prev_bvalid = 1'b0;
       prev_rvalid = 1'b0;
-      prev_events = 9'd0;
+      prev_events = 10'd0;
       prev_align_events = {IN_PORTS{1'b0}};
       prev_arm_clear = 7'd0;
       prev_host_valid = 4'd0;
@@ -848,7 +849,7 @@ module regs_bench #(
       if (ar_open && !rd_answered && rd_arrival < wr_arrival)
         fail($sformatf("write 0x%05h answered before the earlier read", aw_open_addr));
       if (ar_open && !rd_answered && rd_arrival == wr_arrival) cov_write_wins_tie++;
-      if (aw_open_addr == 20'h008 && (prev_events & w_open_data[8:0]) != 0 && w_open_strb[0])
+      if (aw_open_addr == 20'h008 && (prev_events & w_open_data[9:0]) != 0 && w_open_strb[0])
         cov_w1c_meets_event++;
       if (aw_open_addr == 20'h2C0 && (prev_align_events & w_open_data) != 0 && w_open_strb[0])
         cov_flags_meet_event++;
@@ -917,7 +918,7 @@ module regs_bench #(
     prev_rvalid = rvalid;
     prev_hold = host_hold;
     prev_host_valid = host_valid;
-    prev_events = {ev[8:5], 1'b0, ev[3:0]};
+    prev_events = {ev[9:5], 1'b0, ev[3:0]};
     prev_align_events = ev_align_port_error;
     prev_arm_clear = lb_arm_clear;
   end
@@ -1036,7 +1037,7 @@ module regs_bench #(
   always @(posedge clk) begin
     #1;
     if ($urandom_range(0, 15) == 0) randomize_status();
-    for (int i = 0; i < 9; i++) ev[i] = ($urandom_range(0, 999) < event_rate);
+    for (int i = 0; i < 10; i++) ev[i] = ($urandom_range(0, 999) < event_rate);
     ev[4] = 1'b0;
     for (int p = 0; p < IN_PORTS; p++)
     ev_align_port_error[p] = ($urandom_range(0, 999) < event_rate);
@@ -1491,7 +1492,7 @@ module regs_bench #(
     bit [31:0] data;
     event_rate = 150;
     for (int i = 0; i < 200; i++) begin
-      axi_write(20'h008, 32'h1FF, 4'h3, resp);
+      axi_write(20'h008, 32'h3FF, 4'h3, resp);
       axi_read(20'h008, data, resp);
       axi_write(20'h00C, $urandom, 4'($urandom), resp);
       axi_write(20'h2C0, 32'hFFFF_FFFF, 4'($urandom), resp);
@@ -1522,7 +1523,7 @@ module regs_bench #(
     host_err = 4'd0;
     host_rdata = {4 * 32{1'b0}};
     lb_arm_clear = 7'd0;
-    ev = 9'd0;
+    ev = 10'd0;
     ev_align_port_error = {IN_PORTS{1'b0}};
     awaddr = 20'd0;
     wdata = 32'd0;
@@ -1543,7 +1544,7 @@ module regs_bench #(
     $display("[%s] sweep done at cycle %0d", bench_name, cycle);
     same_cycle_read_write(20'h010, 32'hA5A5_5A5A);
     same_cycle_read_write(20'h200, 32'h0103_0405);
-    same_cycle_read_write(20'h00C, 32'h0000_01FF);
+    same_cycle_read_write(20'h00C, 32'h0000_03FF);
     read_before_write();
     hold_window();
     w1c_against_events();

@@ -131,6 +131,7 @@ module tb;
       .res_l1a(res_l1a),
       .res_ttype(res_ttype),
       .cal_type(cal_type),
+      .cnt_draining(1'b0),
       .cfg_relock_count(cfg_relock_count),
       .cfg_bcr_crossing(cfg_bcr_crossing),
       .cfg_bcr_periodic(cfg_bcr_periodic),
