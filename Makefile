@@ -1,5 +1,5 @@
 SHELL := bash
-BUILDS := central
+BUILDS := central standalone
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 MACRO_MODELS := rtl/common/sim/fakeram.f
