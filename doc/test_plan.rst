@@ -25,7 +25,8 @@ The testbench (``dv/top``) holds the DUT and these models:
        Tag, parity, missing-word and overrun errors are injected at set rates.
    * - busy and calibration sources
      - ``gctp_tb_sources.sv``
-     - ``busy_in`` and ``cal_req_in`` levels changed at any cycle, randomly or by the scenario
+     - ``busy_in`` and ``cal_req_in`` levels changed at any cycle, randomly or by the scenario,
+       one requester at a time or with its three bits changing a cycle apart
    * - serializers
      - ``gctp_tb_serializers.sv``
      - capture ``m_tw_data`` at ``m_tw_valid`` and report data that changes inside a crossing
@@ -33,19 +34,29 @@ The testbench (``dv/top``) holds the DUT and these models:
      - ``gctp_tb_axil.sv``
      - AXI4-Lite accesses one at a time with random valid and ready delays, a write and read presented
        in one cycle, and aborts at a core reset
-   * - monitoring master and record sink
+   * - monitoring master
      - ``gctp_tb_monitor_port.sv``
-     - AXI4 bursts that must be answered SLVERR on every beat with the right ID and ``RLAST``, and a
-       stream sink with random ``TREADY`` that must never see ``TVALID`` (both units are not built)
+     - AXI4 reader with random ``ARVALID`` delays and ``RREADY`` backpressure, INCR bursts of 1 to
+       256 beats, bursts of other sizes and burst types, and refused write bursts next to the reads.
+       It checks ``RID``, ``BID``, ``RLAST`` and stable data under ``RVALID``. Background bursts run
+       in every scenario over every region of the port, mapped or not
+   * - record sink
+     - ``gctp_tb_records.sv``
+     - ``TREADY`` random, in long low stretches or always high, as the scenario sets it; every
+       handshake logged; ``TVALID`` must be held with stable data until ``TREADY``, never unknown
+       and low while ``rst_n`` is low
 
-The scenario (``+scenario=NAME``) acts as software would: it builds a configuration image, writes the
-shadow copies and tables through the control port, arms the groups in ``LB_ARM`` and requests a close
-in ``LB_CMD``. A background task releases the closed block early in every orbit. Writes to registers
-that are read at phase 0 (``BCR_CTRL``, ``ECR_CTRL``, ``PART_ONDEMAND``) are started at phase 2 so
-that they land inside a crossing.
+The scenario (``+scenario=NAME``) acts as software would: it builds a configuration image, writes
+the shadow copies and tables through the control port, arms the groups in ``LB_ARM`` and requests a
+close in ``LB_CMD``. A background task releases the closed block early in every orbit, except in the
+counting tests (``top_count_*``), where software releases a block only after it has read it. Writes
+to registers that are read at phase 0 (``BCR_CTRL``, ``ECR_CTRL``, ``PART_ONDEMAND``) are started at
+phase 2 so that they land inside a crossing.
 
 Every stimulus goes into ``stim.log`` with the clock edge at which the DUT samples it, and every
-timing word and every change of ``irq`` into ``out.log``. Control writes are logged with the cycle
+timing word, every change of ``irq``, every monitoring beat (the cycle ``RVALID`` was first seen, the
+handshake cycle, the beat address, ``RRESP`` and ``RDATA``) and the correction factors software
+computed into ``out.log``. Control writes are logged with the cycle
 they were taken in and the cycle ``BVALID`` was first seen, reads with the data and response.
 Resets of each domain and the accesses aborted by them are logged too. The simulation stops with an
 error when a testbench check fails or the scenario runs past its cycle limit.
@@ -64,7 +75,10 @@ crossing from the phase lock after each core reset:
 - random and periodic generators, calibration arbiter, terms, items and bunch groups;
 - prescaler in both modes (bit-exact lanes and cuts), veto sources, L1A, TAV, trigger type, BCR, ECR
   with its guard window, and L1ID;
-- the sticky flags of ``STATUS`` and ``ALIGN_ERRFLAGS`` with their W1C clears, and ``irq``.
+- the sticky flags of ``STATUS`` and ``ALIGN_ERRFLAGS`` with their W1C clears, and ``irq``;
+- every counter of every block (48 bits) and every bin of every histogram channel in both views,
+  the set changeover, the drain and the boundary that waits for it, the block-record queue and
+  ``MON_STATUS``.
 
 It checks every timing word of every crossing (port, field and crossing are printed for each
 mismatch, and all of them go to ``mismatches.txt``), the position of ``m_tw_valid``, the responses
@@ -74,15 +88,89 @@ change. ``STATUS`` and ``ALIGN_ERRFLAGS`` are checked bit by bit wherever the mo
 and ``irq`` (logged by the testbench at every change) is compared with ``STATUS`` AND ``IRQ_MASK``
 in every cycle where the model knows that value.
 
-The model also writes the per-block counters of the counter map to ``counters.json`` for the counter
-engine, which is not built yet: TBP, TAP and TAV per item, inputs, busy inputs by the decision
-sample of each event, and per partition the L1As and the events with a TAP, with any veto and with
-each veto source. For every item with a TAP it adds both dead-time correction factors, from the item
-counts and from the per-bunch dead-time. Each scenario has cover goals in the model that must be
-reached, and any unparsed log line fails the run.
+The model also writes the per-block counters of the counter map to ``counters.json``, with both
+dead-time correction factors of every item that has a TAP. Each scenario has cover goals in the
+model that must be reached, and any unparsed log line fails the run.
 
 ``dv/model/test_model.py`` checks the model itself on small hand-made stimuli whose expected results
 were worked out by hand.
+
+- Records are compared in stream order. A record is matched to the model's by its L1ID and
+  partition, or by its crossing, orbit and partition when the L1ID differs, so after a lost,
+  extra or damaged record the comparison carries on with the next one. The first record mismatch
+  of a run is printed in full, the first beats that differ with their fields; the next two are
+  printed the same way and later ones on one line each.
+- The model takes the cycle of each record's last handshake from the stream, so the readout busy
+  of every decision and the fit of every record follow the handshakes the sink actually gave. A
+  record that the model keeps and that is not on the stream counts as lost; it is taken to leave
+  the queue with the record before it, or stays queued when no later record was sent.
+
+Counting checks
+---------------
+
+Every monitoring beat is decoded on its own address and checked against the model. A counter or bin
+that differs is printed as data corruption and counted with the mismatches, so one wrong count fails
+the test. The model places each event in its block and computes, per block:
+
+- the 3,568 counters of the counter map, and zero for the unused partition slots;
+- the bins of all 48 channels from the ``HIST_SEL`` active copy of the block, 32 bits and packed
+  (16 bits, saturating at 65,535), with zero in a bin that no event of the block visited;
+- the block record (number, first orbit, orbits that started in the block).
+
+The time of a beat is only known to lie between the address handshake of its burst and the first
+cycle of its ``RVALID``. The set changeover is taken anywhere in local crossing n0 + 3 and the end of
+the drain anywhere from there to 240 crossings later, so a beat of the closed set is checked as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat falls
+     - accepted answer
+   * - before the first drain ends, or from a changeover to the end of its drain
+     - SLVERR with data 0
+   * - after the drain of block k ends and before the next changeover
+     - OKAY with the exact value of block k
+   * - across the edge of such a span
+     - either of the two
+   * - at an unmapped address, or in a burst with ``ARSIZE`` other than 3 or a burst type other
+       than INCR
+     - SLVERR with data 0
+
+A beat of the open set must be OKAY and may hold at most the events of the open block up to the beat
+(of either block across a changeover), so a count of an earlier block shows as soon as it exceeds
+that bound. Each open-set beat may wait at most one crossing plus four cycles of the port itself
+(14 cycles) from its burst's address handshake or the previous beat's handshake. Block records are
+checked in queue order, with the two beats of one burst belonging to one record and an empty queue
+reading bit 63. ``MON_STATUS`` reads are checked against the same windows, and ``STATUS.closed_ready``
+and ``irq`` are checked like the other ``STATUS`` bits, the bit being set anywhere in the drain
+window. Write bursts must get one SLVERR response.
+
+Correction factors
+------------------
+
+After each boundary the scenario reads the closed counters and the packed bins, takes the block
+record, and computes for the luminosity item i of each partition q both correction factors, from the
+item counts (TAV/TAP) and from the per-bunch dead-time with the TAP channel of i, the veto channel of
+q with every source and N the orbit count of the record. The model computes both from its own counts
+and they must agree with the logged values within 1e-9, which leaves only the rounding of a sum
+taken in another order.
+
+The luminosity items fire on their own random generator, unprescaled, so a TAP is independent of the
+veto of its event, which depends only on earlier events and on inputs that do not involve the item.
+Each of the A TAPs of item i is then live with the probability l_b of its bunch, so TAV/TAP has a
+binomial standard deviation of at most sqrt(f(1 - f)/A) around f = sum a_b l_b / A. The per-bunch
+factor estimates the same f from the vetoed fraction of each bunch over N orbits. Its variance is
+sum (a_b / A)^2 l_b (1 - l_b) / N, and because a_b is at most N this is also at most f(1 - f)/A. Without assuming anything about the correlation of the two estimates, their difference
+has a deviation of at most the sum of both. We accept::
+
+    |f_items - f_bunches| <= 6 sqrt(f (1 - f) / A) + 1 / A
+
+with f the per-bunch factor, that is three times that bound plus one count for rounding. The check is
+made for every luminosity item with at least 100 TAPs in the block. It is left out for a block in
+which some crossing number occurs more or fewer times than the N orbits, as after a re-lock. The
+per-bunch formula then divides the vetoes of those bunches by the wrong number, and the two factors
+differ for a reason other than statistics. Both factors are still compared exactly.
 
 Running
 -------
@@ -190,53 +278,138 @@ Tests
      - 4 boundaries, 100 L1As, 30 checked reads
      - everything above together; reset behaviour of both domains
    * - ``top_random_cal``
-     - ``top_random`` with calibration requests and the arbiter enabled
+     - ``top_random`` with calibration requests and the arbiter enabled in every configuration
      - 10 calibration grants
-     - calibration arbiter (not built yet)
+     - calibration arbiter in random traffic
+   * - ``top_count_random``
+     - random configurations reloaded with random groups, ``LB_ORBITS`` drawn from 2 to 10 for
+       every block, close commands, periodic and requested ECRs, random busy, on-demand busy, link
+       errors, random ``HIST_SEL`` with one luminosity item per partition, ``RREADY`` held from 50 to
+       100 % per block, back-to-back open-set reads, background bursts. After each boundary the
+       closed set and the packed bins are read whole, the record is taken and the factors logged
+       before the release. Seeds 1 and 2
+     - 6 blocks read whole, 6 records, 16 factor pairs of which 12 with
+       enough TAPs for the agreement check, 6 ECRs, 100 open-set beats, 50 unmapped or wrong-size
+       beats, 3 refused writes
+     - every counter and bin of every block, both correction factors and their agreement, the
+       boundary waiting for the release
+   * - ``top_count_flush``
+     - items firing on every crossing whose counters are the last flushed (item 1023, busy input
+       31, partitions 2 and 3), ECR and L1A on every boundary crossing, a long block followed by
+       open-set reads right after the next boundary, a release at ORBIT-2 with open-set reads back
+       to back for the orbit the boundary waits, a release written while the drain runs, closed-set
+       and record reads and ``MON_STATUS`` reads across two boundaries, ``HIST_SEL`` rewritten
+       without and then with the HISTOGRAM group armed
+     - 6 blocks read whole, 4 boundaries with an L1A and an ECR, one waiting decision, 5,000
+       open-set beats, 1 closed-set beat inside a drain, ``HIST_SEL`` held once and swapped once
+     - front counters near 255 when a boundary and a late release delay the flush, open reads
+       never above the block's own events and never waiting over 14 cycles, drain before the next
+       boundary, HISTOGRAM shadowing
+   * - ``top_count_orbit_errors``
+     - one-orbit automatic blocks read after the ``closed_ready`` interrupt: an early pulse, a
+       missing pulse, a re-lock at crossing 2,000 of the first orbit of a block, and a core reset in
+       mid-block followed by a new configuration
+     - 5 blocks read whole, 2 early pulses, 1 missing pulse, 1 re-lock, 12 factor pairs
+     - every bin of a block whose first orbit was cut by a re-lock, no bin or count of the
+       segment before a core reset, ``irq`` from ``STATUS.closed_ready``
+   * - ``top_count_switch``
+     - the prescale set switched at three boundaries while 16 items fire on every crossing, busy
+       pulses of 1 to 4 cycles at every phase of the decision crossings of partitions 0 and 1,
+       TAP, TBP, busy and veto channels
+     - 4 blocks read whole, 3 PRESCALE swaps, 1,000 TBPs in each mode, 20 busy vetoes
+     - counts of prescaled items across a swap, busy counters and bins by the decision sample
+   * - ``top_readout_backpressure``
+     - one item per partition on random inputs, window 1 then 2, partitions 0 to 2 with readout
+       busy and partition 3 without; ``TREADY`` random, then low for 300 to 3,000 cycles at a
+       time; ``RO_STATUS`` and ``STATUS`` read throughout, ``readout_overflow`` cleared and read
+       again; the queue drained at the end
+     - 100 records, 200 decisions with readout busy, 100 of them for lack of slots, a decision
+       that a last handshake one edge earlier and one that a handshake one edge later would have
+       changed, 50 readout-busy vetoes, 5 dropped records, 10 ``RO_STATUS`` reads, an overflow
+       flag read set, 3 stalls over 500 cycles
+     - every record exactly once and in L1A order, readout busy from the queued records, the
+       handshakes up to phase 7 and the slots up to the decision crossing, veto source 1, a record
+       of partition 3 dropped whole when it does not fit, with ``STATUS.readout_overflow``,
+       ``TVALID`` held with stable data
+   * - ``top_readout_overlap``
+     - four partitions on one generator every third crossing with window 2, then two partitions
+       every seventh crossing with random ``TREADY``
+     - 200 records, 100 records overlapping the previous window, 20 crossings with four records,
+       20 decisions with readout busy for lack of queue entries, a decision that a last handshake
+       one edge later would have changed
+     - shared crossings of overlapping windows, partitions of one crossing queued and sent in
+       increasing order, readout busy from free entries
+   * - ``top_readout_window_change``
+     - L1As two crossings before and one after every boundary, the window changed to 0, 1, 3 and
+       2 at four boundaries, one block with partition 1 alone enabled
+     - 100 records, 3 window changes between neighbouring records, 10 records of each window
+     - window and enables taken from the block of the L1A, a window of 3 acting as 2, header
+       fields
+   * - ``top_readout_core_reset``
+     - a core reset while a record is being sent, then a core reset with a full queue under long
+       ``TREADY`` stalls; ``RO_STATUS`` read right after each reset; after each reset only the
+       registers, items and prescales are written again and every group is swapped
+     - 20 records, a record cut by a reset
+     - queue emptied and the record in flight dropped at a core reset, the first record after
+       it belongs to the first L1A after it, ``m_axis_tvalid`` low in reset, tables kept through
+       a core reset
+   * - ``top_readout_target``
+     - partition 0 on a periodic generator every 4 crossings with window 0, then every 16
+       crossings with window 2, ``TREADY`` always high, 2,000 L1As each; prints the
+       ``readout-target`` lines
+     - 4,000 records
+     - readout target: no readout busy and no record lost
+   * - ``top_cal_partitions``
+     - requester 3 on a port of partition 0 and requester 20 on a port of partition 1, requester
+       6 of partition 2 now and then, each partition with one item on its calibration input;
+       requests raised with skewed bits and dropped at random
+     - 20 grants, 5 for partition 0, 5 for partition 1
+     - a grant sets only its own partition's input, calibration field of the requester's port at
+       the latency of the timing word
+   * - ``top_cal_held``
+     - requester 7 holds its request through two calibration ranges of 30 crossings, drops it
+       for one sample, for four samples, changes type without dropping it; requester 12 requests
+       while not enabled and is enabled at a boundary
+     - 3 grants, 20 calibration crossings with a held request not granted again
+     - one grant per held request, release after two zero samples, history kept while disabled
+   * - ``top_cal_round_robin``
+     - all 32 requesters at once, twice an orbit, with modulus 2 and turn 1 over two orbits; a
+       turn at or above the modulus, the arbiter disabled, odd requesters enabled with the
+       pointer part way round
+     - 64 grants, 2 full rounds in requester order, 10 calibration crossings off the turn, 10 with
+       the arbiter disabled
+     - round-robin order, turn selection, enable, every grant on a crossing of the calibration
+       bunch group
+   * - ``top_cal_relock``
+     - modulus 2 and turn 1, the calibration range at crossings 1,800 to 1,899; two re-locks at
+       crossing 1,850, one orbit apart, with requester 9 raising a request so that it is first
+       valid for the event of the re-lock crossing
+     - 2 grants, a re-lock crossing whose flywheel orbit count is a turn and one whose count is not
+     - the event of a re-lock crossing takes the flywheel's crossing number and orbit count, so it
+       is granted in one orbit parity and the event after it in the other
+   * - ``top_mon_freq``
+     - gates of 1,000, 1,001, 1,499, 4,096 (the reset value, in the first gate after the core
+       reset), 800 and 0 crossings with the bunch clock at 40.06, 41.67 and 38.17 MHz against the
+       100 MHz reference; a reference reset and a core reset alone, each in the middle of a gate,
+       with an access in the first cycle after each; the testbench computes the expected count
+       from its clock periods and the length of the gate that ended. The first gate after
+       power-up is not checked by the testbench, because the reference reset ends next to its
+       start
+     - 12 count reads, 8 reads with the count valid, 3 with it invalid, 3 clock settings, a gate
+       after a reference reset
+     - count within one of the reference edges over the gate, gate length read at its start,
+       valid flag and ``freq_done`` after each reset, gate of 0 as 1
+   * - ``top_mon_busy``
+     - 24 busy inputs toggling, 4 always set, 4 never; intervals of 4,096, 64, 1,024, 256, 512 and 1
+       crossings; a re-lock, then a core reset in the middle of an interval
+     - 60 reads, 20 nonzero, 20 intervals, 2 reads of zero after the reset
+     - busy fraction of every port from the sample of each local crossing, intervals from the
+       crossing lock (its own sample included) not restarted by a re-lock, ``k`` read at the
+       start of an interval, cleared by a core reset
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
      - the model's own reading of the rules
-
-Cases for units not built yet
------------------------------
-
-These cases come from the design review and wait for their units. Each becomes a top-level test
-against the model when its unit is built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - case
-     - expected
-   * - calibration arbiter
-     - requester 3 on a port of partition 0 and requester 20 on a port of partition 1, each
-       partition with its own calibration item on inputs 390 and 391
-     - a grant of requester 3 fires only partition 0's item, and one of requester 20 only
-       partition 1's
-   * - calibration arbiter
-     - one requester holds type 5 through a calibration group of 30 crossings, no other requester
-       waiting
-     - one grant; the next only after the request has been zero on two successive samples
-   * - calibration arbiter
-     - random requests over many orbits
-     - every grant falls on a crossing of the calibration group and on a calibration turn
-   * - histogrammer
-     - one-orbit blocks, a re-lock at crossing 2,000 closing block k
-     - bins 2,000 to 3,563 of block k read zero in the normal and the packed views
-   * - histogrammer
-     - a core reset and a re-lock inside the first orbit of a block
-     - every bin of every block equals the model
-   * - counter engine
-     - an item firing every crossing and an L1A on the last crossing of a block
-     - every count lands in its own block, none in the block two later
-   * - counter engine
-     - software polls the open set back to back while an item fires every crossing
-     - no mismatch, and no read waits more than one crossing
-   * - stand-alone slave mode
-     - upstream simple dead-time 0, an L1A every crossing, ``m_axis_tready`` low
-     - ``busy_out`` rises early enough that no record is lost
 
 Readings of the specification
 -----------------------------
@@ -259,8 +432,37 @@ Where the specification leaves a choice, the model takes these readings:
   error, a re-lock, a waiting decision or a phase error within three crossings from its cycle, an
   aligner error of event n from crossing n - 2 to n + 3, an overrun within three crossings from its
   word, ``block_closed`` from a crossing before the boundary to three after. Where such a span is
-  open or straddles the last clear, the bit is not checked. ``freq_done`` is never checked, because
-  the frequency meter is not modelled, and ``readout_overflow`` must read 0. ``irq`` may follow a
-  change of ``STATUS`` or ``IRQ_MASK`` by up to three cycles.
+  open or straddles the last clear, the bit is not checked. ``irq`` may follow a change of
+  ``STATUS`` or ``IRQ_MASK`` by up to three cycles.
 - The dead-time correction factor from per-bunch dead-time takes N as the number of orbits that
   started in the block.
+- A block never ends inside an orbit, so every closed block visits every bin at least once. The
+  zero of an unvisited bin can therefore not be seen at the top level. What the tests check is that a
+  bin first visited late in a block (after a re-lock or a core reset) holds only this block's counts.
+- The set changeover and the start of the drain fall anywhere in local crossing n0 + 3, and the
+  drain ends anywhere up to 240 crossings later. The record is queued within a crossing before and
+  three after the boundary, and the closed set is not ready from then until the drain ends. So a
+  boundary can never wait for the drain in a stimulus that follows the specification, and the model
+  stops with an error if a decision falls inside a drain window.
+- Bits 63:48 of a counter beat and bits 62:32 of a record beat at 0x020008 read zero.
+- For kind 4 only bits 5:4 of the index field give the partition, and for kind 5 only bits 8:4
+  give the busy input. A channel with other index bits set is left unchecked.
+- An open-set read is bounded only from above: the specification gives no latest time by which an
+  event must show in the open set.
+- A record of partition p of event n is queued in cycle 10(n + 3) + 2 + p from the phase lock. It
+  fits when fewer than 16 records are queued and the crossings from the first of the oldest
+  queued record's window to the last of its own are at most 80, counting the records whose last
+  handshake edge ended an earlier cycle as gone. The decision of event n counts the handshakes up
+  to the edge that ends cycle 10(n + 2) + 7.
+- ``RO_STATUS`` is checked exactly for the cycle before ``RVALID``: a record counts from the cycle
+  after it is queued until the cycle of its last handshake. The specification gives the busy bit
+  only at the decisions, so the bit may be that of one of the last two decisions or the rule
+  applied in that cycle with the current crossing as decision crossing.
+- ``STATUS.readout_overflow`` is set within three cycles of the queueing cycle of a dropped record.
+- The calibration turn of the event of a re-lock crossing is the orbit count of the crossing
+  before it, plus one when the flywheel predicted crossing 0.
+- The first gate starts at the phase lock and the first busy interval at the crossing lock, with
+  the lock crossing's own sample. A read may see the value of up to 25 cycles (busy monitor 35
+  cycles) before ``RVALID``. A gate that a reference reset overlaps within 8 cycles of either end
+  may or may not count.
+- ``freq_done`` is set at the end of every gate that stores its count, within 25 cycles.

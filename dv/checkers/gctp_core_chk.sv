@@ -71,7 +71,9 @@ module gctp_core_chk #(
     input logic [6:0] bank_bits,
     input logic [PARTS*(3+4+TW_PORTS+16+24+64)-1:0] veto_copy,
     input logic [4*24+2*16+2*12-1:0] gen_copy,
-    input logic [1:0] copy_loads  // veto, generators
+    input logic [1:0] copy_loads,  // veto, generators
+    input logic align_swap,
+    input logic [2*TW_PORTS-1:0] map_active
 );
 
   localparam int VETO_COPY_W = PARTS * (3 + 4 + TW_PORTS + 16 + 24 + 64);
@@ -113,12 +115,13 @@ module gctp_core_chk #(
 
   localparam int VETO_OFFSET = 2;
 
-  // Checks start one cycle after reset, so they never see the state from before it.
-  logic armed_reg;
+  // Checks start two cycles after reset, so they never see the state from before it, also where a
+  // simulator samples the state before the edge and the disable condition after it.
+  logic [1:0] armed_reg;
 
-  always_ff @(posedge clk) armed_reg <= rst_n;
+  always_ff @(posedge clk) armed_reg <= {armed_reg[0], rst_n};
 
-  wire checks_off = !rst_n || !armed_reg;
+  wire checks_off = !rst_n || armed_reg != 2'b11;
 
   // CROSSING FRAME
   // Every per-crossing signal is sampled in phase 9, the last cycle of its crossing.
@@ -611,10 +614,32 @@ module gctp_core_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       !load_prev_reg[0] || gen_copy == gen_shadow_prev);
 
+  // Aligner copies load in phase 0 of the crossing before the first event of a block.
+  logic align_load_seen_reg;
+  logic align_load_hist;
+
+  wire  align_copy_load = phase_locked && phase == 4'd0 && align_swap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_load_seen_reg <= 1'b0;
+      align_load_hist <= 1'b0;
+    end else if (xend) begin
+      align_load_seen_reg <= 1'b0;
+      align_load_hist <= align_load_seen_reg || align_copy_load;
+    end else if (align_copy_load) begin
+      align_load_seen_reg <= 1'b1;
+    end
+  end
+
+  a_p4_align_load_when :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(xend && frame_ok_reg) || align_load_hist == swap_at[0][GCTP_GRP_REGS]);
+
   // TIMING WORD LATENCY
   // The word of event n is on the port in local crossing n+8. Its L1A and trigger type are the
-  // results held in crossing n+3, for the partition the port had for event n. A proof checks one
-  // free bit of the trigger type.
+  // results held in crossing n+3, for the partition the port had for event n, and the trigger type
+  // is zero without an L1A. A proof checks one free bit of the trigger type.
   logic [7:0] ttype_watch;
 
 `ifdef GCTP_CORE_CHK_SYMBOLIC
@@ -672,27 +697,85 @@ module gctp_core_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       !(phase_locked && phase != 4'd0) || m_tw_data == tw_prev_reg);
 
+`ifdef GCTP_CORE_CHK_SYMBOLIC
+  // A proof follows one free event from its crossing to its word, which keeps the state small. The
+  // event takes the results in crossing n+3. The port map is the active map of the timing unit,
+  // which the configuration checks prove is the map of the event's block.
+  logic pick_event;  // free in a proof
+  logic picked_reg;
+  logic [3:0] picked_age_reg;  // crossings since the event
+  logic [PARTS-1:0] picked_l1a_reg;
+  logic [8*PARTS-1:0] picked_ttype_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      picked_reg <= 1'b0;
+      picked_age_reg <= 4'd0;
+    end else if (xend) begin
+      if (!picked_reg && pick_event && xing_valid) begin
+        picked_reg <= 1'b1;
+        picked_age_reg <= 4'd1;
+      end else if (picked_reg && picked_age_reg != 4'd9) begin
+        picked_age_reg <= picked_age_reg + 4'd1;
+      end
+      if (picked_reg && picked_age_reg == 4'd3) begin
+        picked_l1a_reg   <= res_l1a;
+        picked_ttype_reg <= res_ttype;
+      end
+    end
+  end
+
+  wire word_check = xend && picked_reg && picked_age_reg == 4'd8;
+  wire [PORT_MAP_W-1:0] word_map = map_active;
+  wire [PARTS-1:0] word_l1a = picked_l1a_reg;
+  wire [8*PARTS-1:0] word_ttype = picked_ttype_reg;
+`else
+  wire word_check = xend && valid_at[8];
+  wire [PORT_MAP_W-1:0] word_map = map_hist[7];
+  wire [PARTS-1:0] word_l1a = l1a_hist[4];
+  wire [8*PARTS-1:0] word_ttype = ttype_hist[4];
+`endif
+
   generate
     for (genvar r = 0; r < TW_PORTS; r++) begin : g_tw
-      wire [1:0] part = map_hist[7][2*r+:2];
+      wire [1:0] part = word_map[2*r+:2];
       wire in_build = {30'd0, part} < PARTS;
-      wire l1a = in_build && l1a_hist[4][part];
-      wire [7:0] ttype = in_build ? ttype_hist[4][8*part+:8] : 8'd0;
+      wire l1a = in_build && word_l1a[part];
+      wire [7:0] ttype = l1a ? word_ttype[8*part+:8] : 8'd0;
       wire [15:0] word = m_tw_data[16*r+:16];
 
       a_p5_tw_event :
       assert property (@(posedge clk) disable iff (checks_off)
-          !(xend && valid_at[8]) || word[2:0] == {part, l1a});
+          !word_check || word[2:0] == {part, l1a});
 
       a_p5_tw_ttype :
       assert property (@(posedge clk) disable iff (checks_off)
-          !(xend && valid_at[8]) || ((word[10:3] ^ ttype) & ttype_watch) == 8'd0);
+          !word_check || ((word[10:3] ^ ttype) & ttype_watch) == 8'd0);
 
       a_p5_tw_no_event :
       assert property (@(posedge clk) disable iff (checks_off)
           !(xend && frame_ok_reg && !valid_at[8]) || word == 16'd0);
     end
   endgenerate
+
+  // The port map of a block becomes active with the word of its first event, and only then.
+  logic [PORT_MAP_W-1:0] map_active_prev_reg;
+  logic map_load_prev_reg;
+
+  wire [PORT_MAP_W-1:0] map_of_event = map_hist[7];
+
+  always_ff @(posedge clk) begin
+    map_active_prev_reg <= map_active;
+    map_load_prev_reg   <= rst_n && xend && swap_at[7][GCTP_GRP_REGS];
+  end
+
+  a_p4_map_changes :
+  assert property (@(posedge clk) disable iff (checks_off)
+      map_active == map_active_prev_reg || map_load_prev_reg);
+
+  a_p4_map_loaded :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !map_load_prev_reg || map_active == map_of_event);
 
   // SOURCES OF THE MATRIX
   // The sources of event n are held through local crossing n and taken by the matrix in phase 0.
@@ -845,6 +928,8 @@ bind gctp_core gctp_core_chk #(
       u_veto.act_bucket_window_reg
     }),
     .copy_loads({u_veto.regs_load, u_generators.load}),
+    .align_swap(u_aligner.cfg_swap),
+    .map_active(u_timing.u_word.map_active_reg),
     .gen_copy({
       u_generators.g_periodic[1].start_reg,
       u_generators.g_periodic[0].start_reg,

@@ -6,6 +6,7 @@ from collections import deque
 
 import numpy as np
 
+import gctp_periphery
 import regmap as rm
 from regmap import ORBIT, ITEMS, TERMS, PARTS, IN_PORTS, TW_PORTS, LANES
 
@@ -25,7 +26,7 @@ IRQ_LAG = 3  # cycles from a STATUS or IRQ_MASK change to irq
 RESET_SETTLE = 5
 
 # STATUS bits
-STATUS_BITS = 9
+STATUS_BITS = 10
 ST_PHASE_ERROR = 0
 ST_EARLY_ORBIT = 1
 ST_MISSING_ORBIT = 2
@@ -35,8 +36,25 @@ ST_BLOCK_CLOSED = 5
 ST_BOUNDARY_WAITING = 6
 ST_READOUT_OVERFLOW = 7
 ST_FREQ_DONE = 8  # the frequency meter is not modelled, so this bit is never checked
+ST_CLOSED_READY = 9
 UNKNOWN = 2
 CHUNK = 2048
+
+# COUNTERS AND MONITORING PORT
+COUNTERS = 3504 + 16 * PARTS
+CHANNELS = rm.HIST_CHANNELS
+DRAIN_START = 3  # crossings from the first event of a block to the changeover of the sets
+DRAIN_LIMIT = 240  # crossings from the changeover to the end of the drain, at most
+OPEN_READ_LATENCY = 4  # cycles of the port itself on top of the one crossing an open read may wait
+RECORD_QUEUE = 16
+MON_CLOSED = 0x000000
+MON_OPEN = 0x010000
+MON_RECORD = 0x020000
+MON_HIST = 0x100000
+MON_PACKED = 0x200000
+SLVERR = 2
+RECORD_EMPTY = 1 << 63
+FACTOR_EXACT = 1e-9  # both sides compute in double precision, in a different order
 
 
 class ModelError(Exception):
@@ -101,6 +119,44 @@ def parity64(v):
     return v & np.uint64(1)
 
 
+def mon_decode(addr):
+    """Region of a monitoring-port beat address, or None where it is unmapped."""
+    a = addr & 0xFFFFF8
+    if a < MON_OPEN:
+        return ("closed", a >> 3) if a >> 3 < COUNTERS else None
+    if a < MON_RECORD:
+        return ("open", (a - MON_OPEN) >> 3) if (a - MON_OPEN) >> 3 < COUNTERS else None
+    if a in (MON_RECORD, MON_RECORD + 8):
+        return ("record", (a - MON_RECORD) >> 3)
+    if MON_HIST <= a < MON_HIST + 8 * 24 * ORBIT:
+        return ("hist",) + divmod((a - MON_HIST) >> 3, 24)
+    if MON_PACKED <= a < MON_PACKED + 8 * 12 * ORBIT:
+        return ("packed",) + divmod((a - MON_PACKED) >> 3, 12)
+    return None
+
+
+def describe_region(region):
+    if region[0] == "closed":
+        return "counter %d" % region[1]
+    if region[0] == "hist":
+        return "crossing %d channels %d and %d" % (region[1], 2 * region[2], 2 * region[2] + 1)
+    return "crossing %d channels %d to %d (packed)" % (region[1], 4 * region[2], 4 * region[2] + 3)
+
+
+def factor_tolerance(f, taps):
+    """Largest expected distance between the two correction factors of a luminosity item.
+
+    Each TAP is live with the probability of its bunch, so TAV / TAP has a binomial standard
+    deviation of at most sqrt(f (1 - f) / A) over A TAPs. The per-bunch estimate of the same
+    fraction comes from the same bunches and has at most the same deviation. The distance is
+    accepted within three times the sum of both, plus one count for rounding. Below 100 TAPs
+    the check is not made."""
+    if taps < 100:
+        return None
+    f = min(max(f, 0.0), 1.0)
+    return 6.0 * np.sqrt(f * (1.0 - f) / taps) + 1.0 / taps
+
+
 # LOG PARSING
 class Stimulus:
     def __init__(self):
@@ -118,7 +174,12 @@ class Stimulus:
         self.end = None
         self.tw = []
         self.twx = []
+        self.stream = []  # AXI4-Stream handshakes: cycle, tlast, tdata
         self.irq = []
+        self.mon_bursts = []  # monitoring read bursts with their beats
+        self.mon_writes = []
+        self.mon_aborts = []
+        self.factors = []  # correction factors software computed from what it read
         self.bad_lines = []
 
 
@@ -180,6 +241,30 @@ def parse_logs(stim_path, out_path):
                     st.tw.append((int(fields[1]), int(fields[2], 16)))
                 elif fields[0] == "TWX" and len(fields) == 2:
                     st.twx.append(int(fields[1]))
+                elif fields[0] == "R" and len(fields) == 4:
+                    st.stream.append((int(fields[1]), int(fields[2]), int(fields[3], 16)))
+                elif fields[0] == "MAR" and len(fields) == 7:
+                    st.mon_bursts.append(dict(time=int(fields[1]), id=int(fields[2], 16),
+                                              addr=int(fields[3], 16), len=int(fields[4]),
+                                              size=int(fields[5]), burst=int(fields[6]),
+                                              beats=[]))
+                elif fields[0] == "MRB" and len(fields) == 6 and st.mon_bursts:
+                    unknown = fields[5].lower() == "x"
+                    st.mon_bursts[-1]["beats"].append(
+                        (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]),
+                         None if unknown else int(fields[5], 16)))
+                elif fields[0] == "MRX" and len(fields) == 2:
+                    st.mon_aborts.append(int(fields[1]))
+                elif fields[0] == "MW" and len(fields) == 7:
+                    st.mon_writes.append(dict(time=int(fields[1]), answered=int(fields[2]),
+                                              id=int(fields[3], 16), addr=int(fields[4], 16),
+                                              len=int(fields[5]), resp=int(fields[6])))
+                elif fields[0] == "MWX" and len(fields) == 2:
+                    st.mon_aborts.append(int(fields[1]))
+                elif fields[0] == "F" and len(fields) == 6:
+                    st.factors.append(dict(time=int(fields[1]), block=int(fields[2]),
+                                           item=int(fields[3]), items=float(fields[4]),
+                                           bunches=float(fields[5])))
                 elif fields[0] == "Q" and len(fields) == 3:
                     st.irq.append((int(fields[1]),
                                    None if fields[2].lower() == "x" else int(fields[2])))
@@ -261,6 +346,7 @@ class Model:
         self.table_accesses = []
         self.status_reads = []
         self.scenario = None
+        self.periphery = gctp_periphery.Periphery(self)
         for _, text in st.marks:
             if text.startswith("scenario "):
                 self.scenario = text.split()[1]
@@ -316,6 +402,11 @@ class Model:
                        % self.tw[n][0])
         for c in st.twx:
             self.error("m_tw_data changed inside a crossing at cycle %d" % c)
+        for kind, items in (("monitoring read", st.mon_bursts), ("monitoring write", st.mon_writes),
+                            ("correction factor", st.factors)):
+            for item in items:
+                if not item.get("seen"):
+                    self.error("%s at cycle %d outside a running core" % (kind, item["time"]))
 
     def _outside_until(self, time):
         while self.host_pos < len(self.host_ops) and self.host_ops[self.host_pos][1] <= time:
@@ -367,6 +458,8 @@ class Model:
         self._trigger_path()
         self._veto_pass()
         self._counters()
+        self._monitor_pass(seg)
+        self.periphery.segment_done(seg)
         self._compare(seg, tw_used)
         self._status_timelines(seg)
         self._check_status_reads()
@@ -534,6 +627,8 @@ class Model:
                 self._check_read(r, expect, spec.name)
             return
         reg = dec[1]
+        if self.periphery.check_read(r, reg):
+            return
         if reg.kind in (rm.RW, rm.SHADOW) and reg.name not in ("LB_ARM",):
             expect = self.regs.value[reg.addr] & reg.mask
             mask = M32
@@ -589,6 +684,7 @@ class Model:
                       "LB_CLOSED_ORBITS", "TIM_STATUS", "LB_ARM", "LB_CMD", "CROSSING",
                       "PHASE_ERRORS")}
         self.blocks = []
+        self.records = []  # (first crossing of the next block, (number, first orbit, orbits))
         self.held_accesses = []
         self.table_accesses = []
         self.status_reads = []
@@ -651,7 +747,8 @@ class Model:
                     due = self.close_pending or (self.regs.get("LB_CTRL") & 1
                                                  and orbits_in_block >= lb_orbits)
                     if due:
-                        if self.unreleased:
+                        drained = self._drain_ended(k)
+                        if self.unreleased or not drained:
                             self.waiting = True
                             self.bump("boundary_waits")
                             self._status_set(ST_BOUNDARY_WAITING, tp)
@@ -699,6 +796,9 @@ class Model:
                     if self.decided:
                         self.decided = False
                         closed = (block_number, self.blocks[-1].first_orbit, orbits_in_block)
+                        self.records.append((k, closed))
+                        self._status_set(ST_CLOSED_READY, t0 + PHASES * (k + DRAIN_START),
+                                         t0 + PHASES * (k + DRAIN_START + DRAIN_LIMIT + 1))
                         block_number += 1
                         orbits_in_block = 1
                         self.unreleased = True
@@ -768,6 +868,17 @@ class Model:
         self.pred1[~locked] = -1
         self.pred2[~locked] = -1
 
+    def _drain_ended(self, k):
+        """Whether the drain of the last closed set has ended by phase 0 of crossing k."""
+        if len(self.blocks) < 2:
+            return True
+        start = self.blocks[-1].start + DRAIN_START
+        if k > start + DRAIN_LIMIT:
+            return True
+        if k < start:
+            return False
+        raise ModelError("decision at crossing %d while the drain may still run" % k)
+
     def _record(self, k, x, orbit_number, block_number, early, missing, relocks, waiting,
                 decided, closed, ob, phase_errors):
         self.x[k] = x if self.lock is not None else -1
@@ -797,6 +908,10 @@ class Model:
 
     def _open_block(self, k, number, first_orbit, latched):
         swapped = {g: bool(latched >> g & 1) for g in range(7)}
+        changed = any(self.regs.value[rm.reg_addr("HIST_SEL", c)]
+                      != self.regs.active[rm.reg_addr("HIST_SEL", c)] for c in range(CHANNELS))
+        if changed and number > 0:
+            self.bump("hist_sel_held")
         cfg = BlockConfig(number, k, first_orbit, dict(self.regs.active),
                           self._snapshot_tables(), swapped)
         self.blocks.append(cfg)
@@ -805,6 +920,10 @@ class Model:
         for g in rm.TABLE_GROUPS:
             if latched >> g & 1:
                 self.banks.flip(g)
+        if latched >> rm.GRP_HISTOGRAM & 1 and any(
+                self.regs.value[rm.reg_addr("HIST_SEL", c)]
+                != self.regs.active[rm.reg_addr("HIST_SEL", c)] for c in range(CHANNELS)):
+            self.bump("hist_sel_swapped")
         for g in rm.REGISTER_GROUPS:
             if latched >> g & 1:
                 self.regs.copy_to_active(g)
@@ -842,7 +961,12 @@ class Model:
                 continue
             turn = cfg.reg("CAL_TURN")
             modulus = max(turn & 0xFFFF, 1)
-            if self.orbit_no[n] % modulus != turn >> 16:
+            # The arbiter prepares event n one crossing early, so the event of a re-lock crossing
+            # is granted on the orbit count the flywheel predicted.
+            if self.pred1[n] < 0:
+                continue
+            orbit = int(self.orbit_no[n - 1]) + (1 if self.pred1[n] == 0 else 0)
+            if orbit % modulus != turn >> 16:
                 continue
             bg_data, bg_known = cfg.tables["BUNCH_GROUP"]
             number = self.pred2[n]
@@ -1149,15 +1273,13 @@ class Model:
                            for q in range(PARTS)]
                 ro_ctrl = cfg.reg("RO_CTRL")
             busy = busy_sample[k + 2] if k + 2 < K else 0
+            readout_busy = self.periphery.readout_busy(k, ro_ctrl)
             later = ondemand[k + 2] if k + 2 < K else [False] * PARTS
             vrow = []
             lrow = []
             irow = []
             for q in range(PARTS):
                 ctrl = pctrl[q]
-                if ctrl & 1 and ro_ctrl >> (4 + q) & 1:
-                    raise ModelError("readout busy enabled with readout records on: the readout "
-                                     "builder is not modelled yet")
                 d = dtime[q]
                 full = False
                 if ctrl & 0xF0:
@@ -1167,7 +1289,7 @@ class Model:
                             if limit and window and len(tokens[q]) >= limit \
                                     and k - tokens[q][-limit] < window:
                                 full = True
-                v = (bool(busy & bmask[q]), False,
+                v = (bool(busy & bmask[q]), bool(ctrl & 1) and readout_busy,
                      d > 0 and last[q] is not None and k - last[q] <= d,
                      full,
                      bool(ctrl >> 2 & 1) and guard[k][q],
@@ -1184,6 +1306,7 @@ class Model:
                 vrow.append(v)
                 lrow.append(l1a)
                 irow.append(ecr_count[q] << 24 | event_count[q])
+            self.periphery.decided(k, lrow, ro_ctrl)
             veto_rows.append(vrow)
             l1a_rows.append(lrow)
             l1id_rows.append(irow)
@@ -1296,6 +1419,455 @@ class Model:
             a = np.bincount(numbers, weights=tap[:, n], minlength=ORBIT)
             from_bunches[str(i)] = float((a * live).sum() / a.sum())
         return from_items, from_bunches
+
+    # MONITORING PORT
+    def _counter_series(self, index, ks):
+        """Per event of ks, whether counter `index` counts it."""
+        zeros = np.zeros(len(ks), dtype=bool)
+        if index < 3 * 1024:
+            kind, item = divmod(index, 1024)
+            if item >= ITEMS:
+                return zeros
+            return (self.tbp, self.tap, self.tav)[kind][ks, item]
+        if index < 3472:
+            return self.inputs[ks, index - 3072]
+        if index < 3504:
+            r = index - 3472
+            later = ks + 2
+            busy = np.where(later < self.K, self.busy_sample[np.minimum(later, self.K - 1)], 0)
+            return ((busy.astype(np.uint64) >> np.uint64(r)) & np.uint64(1)).astype(bool)
+        q, k = divmod(index - 3504, 16)
+        if k == 0:
+            return self.l1a[ks, q]
+        if k == 1:
+            return self.tap_q[ks, q]
+        if k == 2:
+            return self.veto_src[ks, q].any(axis=1)
+        if k < 10:
+            return self.veto_src[ks, q, k - 3]
+        return zeros
+
+    def _channel_series(self, sel, ks):
+        """Per event of ks, whether a channel with selection `sel` counts it, and whether the
+        selection has one reading only."""
+        zeros = np.zeros(len(ks), dtype=bool)
+        kind = sel & 7
+        index = sel >> 4 & 0x3FF
+        if kind in (1, 2, 3):
+            if index >= ITEMS:
+                return zeros, True
+            return (self.tbp, self.tap, self.tav)[kind - 1][ks, index], True
+        if kind == 4:
+            # Only bits 5:4 carry the partition; other index bits are left unchecked.
+            q = index & 3
+            mask = sel >> 16 & 0x7F
+            if q >= PARTS or mask == 0:
+                return zeros, index >> 2 == 0
+            use = np.array([bool(mask >> s & 1) for s in range(7)])
+            return self.veto_src[ks, q][:, use].any(axis=1), index >> 2 == 0
+        if kind == 5:
+            r = index & 0x1F
+            if r >= TW_PORTS:
+                return zeros, index >> 5 == 0
+            return self._counter_series(3472 + r, ks), index >> 5 == 0
+        return zeros, True
+
+    def _block_vector(self, b):
+        if b not in self.mon_vectors:
+            ks = np.nonzero(self.block_of == b)[0]
+            self.mon_vectors[b] = np.array(self._counter_vector(ks), dtype=np.int64)
+        return self.mon_vectors[b]
+
+    def _block_hist(self, b):
+        """Bins of every channel of block b, and which channels have one reading only."""
+        if b not in self.mon_hists:
+            ks = np.nonzero(self.block_of == b)[0]
+            numbers = self.x[ks]
+            cfg = self.blocks[b]
+            bins = np.zeros((CHANNELS, ORBIT), dtype=np.int64)
+            known = np.ones(CHANNELS, dtype=bool)
+            for c in range(CHANNELS):
+                series, known[c] = self._channel_series(cfg.reg("HIST_SEL", c), ks)
+                if series.any():
+                    bins[c] = np.bincount(numbers[series], minlength=ORBIT)
+                if not known[c]:
+                    self.bump("hist_channels_unchecked")
+            self.mon_hists[b] = (bins, known)
+        return self.mon_hists[b]
+
+    def _open_bound(self, b, index, crossing):
+        """Events of block b up to local crossing `crossing` that counter `index` counts."""
+        key = (b, index)
+        if key not in self.mon_series:
+            ks = np.nonzero(self.block_of == b)[0]
+            self.mon_series[key] = (ks, np.cumsum(self._counter_series(index, ks)))
+        ks, total = self.mon_series[key]
+        n = np.searchsorted(ks, crossing, side="right")
+        return int(total[n - 1]) if n > 0 else 0
+
+    def _monitor_windows(self, seg):
+        """Cycle windows of the set changeovers, drain ends and record pushes of a segment."""
+        t0 = seg.t0
+        never = seg.end + 1
+        self.mon_closes = []
+        # The closed set of a block stops being ready when the next boundary queues its record,
+        # three crossings before the counter engine changes over to the next set.
+        for j in range(1, len(self.blocks)):
+            start = t0 + PHASES * (self.blocks[j].start + DRAIN_START)
+            boundary = t0 + PHASES * self.blocks[j].start
+            self.mon_closes.append(dict(block=j - 1, start=(start, start + PHASES),
+                                        boundary=(boundary - PHASES, boundary + PHASES),
+                                        end=(start, start + PHASES * (DRAIN_LIMIT + 1))))
+        for n, c in enumerate(self.mon_closes):
+            following = self.mon_closes[n + 1]["boundary"] if n + 1 < len(self.mon_closes) \
+                else (never, never)
+            c["possible"] = (c["end"][0], following[1])
+            c["sure"] = (c["end"][1], following[0])
+        self.mon_opens = []
+        for j, cfg in enumerate(self.blocks):
+            if j == 0:
+                self.mon_opens.append((seg.start, seg.start))
+            else:
+                start = t0 + PHASES * (cfg.start + DRAIN_START)
+                self.mon_opens.append((start, start + PHASES))
+        self.mon_pushes = []
+        for k, record in self.records:
+            tp = t0 + PHASES * k
+            self.mon_pushes.append((tp - PHASES, tp + STATUS_LAG * PHASES, record))
+
+    def _closed_state(self, a, v):
+        """Blocks whose closed set may be readable in [a, v], and whether it may be not ready."""
+        blocks = []
+        sure = False
+        for c in self.mon_closes:
+            lo, hi = c["possible"]
+            if lo <= v and a < hi:
+                blocks.append(c["block"])
+            lo, hi = c["sure"]
+            if lo <= a and v < hi:
+                sure = True
+        return blocks, not sure
+
+    def _open_blocks(self, a, v):
+        out = []
+        for j, (lo, _) in enumerate(self.mon_opens):
+            hi = self.mon_opens[j + 1][1] if j + 1 < len(self.mon_opens) else self.seg.end + 1
+            if lo <= v and a < hi:
+                out.append(j)
+        return out
+
+    def _monitor_pass(self, seg):
+        self.mon_vectors = {}
+        self.mon_hists = {}
+        self.mon_series = {}
+        self.mon_pops = []  # (earliest, latest) of each record removed
+        self.mon_drops = []  # earliest cycle of each record dropped on a full queue
+        self.mon_kept = []
+        self.mon_head = 0
+        self.mon_pushed = 0
+        self.mon_read_sets = {}
+        self._monitor_windows(seg)
+        for burst in self.st.mon_bursts:
+            if seg.start <= burst["time"] < seg.end:
+                burst["seen"] = True
+                self._check_burst(burst, seg)
+        self._admit_pushes(seg.end + 1)
+        for w in self.st.mon_writes:
+            if seg.start <= w["time"] < seg.end:
+                w["seen"] = True
+                self.bump("mon_writes")
+                if w["resp"] != SLVERR:
+                    self.error("monitoring write to 0x%06x at cycle %d: BRESP %d, expected SLVERR"
+                               % (w["addr"], w["time"], w["resp"]))
+        for f in self.st.factors:
+            if seg.start <= f["time"] < seg.end:
+                f["seen"] = True
+                self._check_factor(f)
+        for b, seen in self.mon_read_sets.items():
+            if len(seen["closed"]) == COUNTERS and len(seen["packed"]) == 12 * ORBIT:
+                self.bump("blocks_read_whole")
+            if len(seen["hist"]) == 24 * ORBIT:
+                self.bump("blocks_read_32bit")
+
+    def _admit_pushes(self, until):
+        """Takes in the record pushes that are sure to have happened before cycle `until`."""
+        pushes = self.mon_pushes
+        while self.mon_pushed < len(pushes) and pushes[self.mon_pushed][1] < until:
+            lo, hi, record = self.mon_pushes[self.mon_pushed]
+            self.mon_pushed += 1
+            outstanding = len(self.mon_kept) - self.mon_head
+            if outstanding >= RECORD_QUEUE:
+                self.mon_drops.append(lo)
+                self.bump("records_lost")
+            else:
+                if outstanding == RECORD_QUEUE - 1 and self.mon_pops and self.mon_pops[-1][1] >= lo:
+                    raise ModelError("record pushed on a nearly full queue while one is removed")
+                self.mon_kept.append((lo, hi, record))
+
+    def _record_head(self, a, v):
+        """The oldest record as a beat in [a, v] may find it: (record or None, may be empty)."""
+        self._admit_pushes(a)
+        if self.mon_head < len(self.mon_kept):
+            return self.mon_kept[self.mon_head][2], False
+        if self.mon_pushed < len(self.mon_pushes) and self.mon_pushes[self.mon_pushed][0] <= v:
+            if len(self.mon_kept) - self.mon_head >= RECORD_QUEUE - 1:
+                raise ModelError("record push near a full queue races a read")
+            return self.mon_pushes[self.mon_pushed][2], True
+        return None, True
+
+    def _take_record(self, record, a, v):
+        if self.mon_head >= len(self.mon_kept):
+            # the racing push was seen by the read, so it is in the queue from now on
+            self.mon_kept.append(self.mon_pushes[self.mon_pushed])
+            self.mon_pushed += 1
+        self.mon_head += 1
+        self.mon_pops.append((a, v))
+        self.bump("records_read")
+
+    def _check_burst(self, burst, seg):
+        beats = burst["beats"]
+        count = burst["len"] + 1
+        what = "monitoring burst 0x%06x+%d id %x at cycle %d" % (burst["addr"], count, burst["id"],
+                                                                 burst["time"])
+        if len(beats) != count:
+            cut = any(a >= burst["time"] and a >= seg.end for a in self.st.mon_aborts)
+            if len(beats) > count or not cut:
+                self.error("%s: %d beats, expected %d" % (what, len(beats), count))
+        self.bump("mon_bursts")
+        well_formed = burst["size"] == 3 and burst["burst"] == 1
+        last = burst["time"]
+        pending = None  # a beat at 0x020000 waiting for the beat that follows it
+        for n, (valid, taken, addr, resp, data) in enumerate(beats):
+            a = burst["time"]
+            expect_addr = (burst["addr"] + 8 * n) & 0xFFFFFF
+            if well_formed and addr != expect_addr:
+                self.error("%s beat %d logged at 0x%06x, expected 0x%06x" % (what, n, addr,
+                                                                             expect_addr))
+            where = "%s beat %d (0x%06x, cycle %d)" % (what, n, addr, valid)
+            if data is None:
+                self.error(where + ": RDATA unknown")
+                last = taken
+                continue
+            region = mon_decode(addr) if well_formed else None
+            if pending is not None and region != ("record", 1):
+                self._record_first_alone(*pending)
+                pending = None
+            if region is None:
+                self.bump("mon_slverr_beats")
+                if resp != SLVERR or data != 0:
+                    self.error(where + ": RRESP %d data 0x%016x, expected SLVERR and 0 (%s)"
+                               % (resp, data, "unmapped" if well_formed else "size or burst type"))
+            elif region[0] in ("closed", "hist", "packed"):
+                self._check_closed_beat(region, a, valid, resp, data, where)
+            elif region[0] == "open":
+                self._check_open_beat(region[1], a, valid, resp, data, where)
+                wait = valid - max(last, burst["time"])
+                self.cover["open_read_wait_max"] = max(self.cover.get("open_read_wait_max", 0),
+                                                       wait)
+                if wait > PHASES + OPEN_READ_LATENCY:
+                    self.error(where + ": open-set beat waited %d cycles, at most %d allowed"
+                               % (wait, PHASES + OPEN_READ_LATENCY))
+            elif region == ("record", 0):
+                pending = (a, valid, resp, data, where)
+            else:
+                if pending is not None:
+                    self._record_pair(pending, (a, valid, resp, data, where))
+                    pending = None
+                else:
+                    self._record_second_alone(a, valid, resp, data, where)
+            last = taken
+        if pending is not None:
+            self._record_first_alone(*pending)
+
+    def _check_closed_beat(self, region, a, v, resp, data, where):
+        blocks, may_be_empty = self._closed_state(a, v)
+        kind = region[0]
+        if resp == SLVERR:
+            self.bump("mon_closed_slverr")
+            if data != 0:
+                self.error(where + ": SLVERR with data 0x%016x, expected 0" % data)
+            if not may_be_empty:
+                self.mismatches.append("data corruption: %s: SLVERR while the closed set of block "
+                                       "%d is ready" % (where, self.blocks[blocks[0]].number))
+            return
+        if resp != 0:
+            self.error(where + ": RRESP %d" % resp)
+            return
+        if not blocks:
+            self.error(where + ": OKAY while MON_STATUS.closed_ready is 0 (no drain has ended)")
+            return
+        expected = []
+        for b in blocks:
+            value, mask = self._closed_value(b, region)
+            expected.append((b, value, mask))
+            if (data ^ value) & mask == 0:
+                self.bump("mon_%s_beats" % kind)
+                seen = self.mon_read_sets.setdefault(b, {"closed": set(), "hist": set(),
+                                                          "packed": set()})
+                seen[kind].add(region[1:])
+                return
+        b, value, mask = expected[-1]
+        self.mismatches.append("data corruption: %s: block %d %s, expected 0x%016x seen 0x%016x%s"
+                               % (where, self.blocks[b].number, describe_region(region), value,
+                                  data, "" if mask == (1 << 64) - 1 else
+                                  " (mask 0x%016x)" % mask))
+
+    def _closed_value(self, b, region):
+        full = (1 << 64) - 1
+        if region[0] == "closed":
+            return int(self._block_vector(b)[region[1]]), full
+        bins, known = self._block_hist(b)
+        crossing, column = region[1], region[2]
+        value = 0
+        mask = 0
+        if region[0] == "hist":
+            for j in range(2):
+                c = 2 * column + j
+                value |= (int(bins[c, crossing]) & M32) << (32 * j)
+                if known[c]:
+                    mask |= M32 << (32 * j)
+        else:
+            for j in range(4):
+                c = 4 * column + j
+                value |= min(int(bins[c, crossing]), 0xFFFF) << (16 * j)
+                if known[c]:
+                    mask |= 0xFFFF << (16 * j)
+        return value, mask
+
+    def _check_open_beat(self, index, a, v, resp, data, where):
+        self.bump("mon_open_beats")
+        if resp != 0:
+            self.error(where + ": RRESP %d for the open set, expected OKAY" % resp)
+            return
+        crossing = (v - self.t0) // PHASES
+        bound = 0
+        for b in self._open_blocks(a, v):
+            bound = max(bound, self._open_bound(b, index, crossing))
+        if data > bound:
+            self.mismatches.append("data corruption: %s: open counter %d read %d, more than the "
+                                   "%d events of its block so far" % (where, index, data, bound))
+        elif data:
+            self.bump("mon_open_nonzero")
+
+    def _record_values(self, record):
+        number, first, orbits = record
+        return (number & M32) | (first & M32) << 32, orbits & M32
+
+    def _record_first_alone(self, a, v, resp, data, where):
+        record, may_be_empty = self._record_head(a, v)
+        allowed = set()
+        if record is not None:
+            allowed.add(self._record_values(record)[0])
+        if may_be_empty:
+            allowed.add(0)
+        self._record_check(where, resp, data, allowed)
+
+    def _record_second_alone(self, a, v, resp, data, where):
+        record, may_be_empty = self._record_head(a, v)
+        if record is not None and data == self._record_values(record)[1] and resp == 0:
+            self._take_record(record, a, v)
+            return
+        allowed = {RECORD_EMPTY} if may_be_empty else set()
+        if record is not None:
+            allowed.add(self._record_values(record)[1])
+        self._record_check(where, resp, data, allowed)
+
+    def _record_pair(self, first, second):
+        a, v, resp, data, where = first
+        _, v2, resp2, data2, where2 = second
+        record, may_be_empty = self._record_head(a, v)
+        if record is not None and not (data2 == RECORD_EMPTY and may_be_empty):
+            head, tail = self._record_values(record)
+            self._record_check(where, resp, data, {head})
+            if self._record_check(where2, resp2, data2, {tail}):
+                self._take_record(record, a, v2)
+            return
+        self._record_check(where, resp, data, {0})
+        self._record_check(where2, resp2, data2, {RECORD_EMPTY})
+
+    def _record_check(self, where, resp, data, allowed):
+        self.bump("mon_record_beats")
+        if resp != 0 or data not in allowed:
+            self.mismatches.append("data corruption: %s: block record RRESP %d data 0x%016x, "
+                                   "expected OKAY and one of %s"
+                                   % (where, resp, data, ", ".join("0x%016x" % x
+                                                                   for x in sorted(allowed))))
+            return False
+        return True
+
+    def _check_mon_status(self, r):
+        t = r["time"] - 1
+        blocks, may_be_empty = self._closed_state(t, t)
+        ready = set()
+        if blocks:
+            ready.add(1)
+        if may_be_empty:
+            ready.add(0)
+        pushed_sure = sum(1 for lo, hi, _ in self.mon_kept if hi <= t)
+        pushed_maybe = sum(1 for lo, hi, _ in self.mon_pushes if lo <= t) - len(self.mon_drops)
+        popped_sure = sum(1 for a, v in self.mon_pops if v < t)
+        popped_maybe = sum(1 for a, v in self.mon_pops if a <= t)
+        low = max(pushed_sure - popped_maybe, 0)
+        high = min(max(pushed_maybe - popped_sure, 0), RECORD_QUEUE)
+        lost = {1} if any(lo + 4 * PHASES < t for lo in self.mon_drops) else {0}
+        if any(lo <= t for lo in self.mon_drops):
+            lost.add(1)
+        data = r["data"]
+        self.bump("mon_status_reads")
+        fields = (data & 1, data >> 1 & 0x1F, data >> 6 & 1)
+        if fields[0] not in ready or not low <= fields[1] <= high or fields[2] not in lost \
+                or data >> 7:
+            self.error("read MON_STATUS at cycle %d: 0x%02x (closed_ready %d, %d records, "
+                       "lost %d), expected closed_ready in %s, %d to %d records, lost in %s"
+                       % (r["time"], data, fields[0], fields[1], fields[2], sorted(ready), low,
+                          high, sorted(lost)))
+        elif len(ready) == 1 and low == high:
+            self.bump("mon_status_exact")
+            if fields[0]:
+                self.bump("mon_status_exact_ready")
+
+    def _check_factor(self, f):
+        matches = [b for b, cfg in enumerate(self.blocks) if cfg.number == f["block"]]
+        if not matches:
+            self.error("correction factors logged for block %d, which the model does not have"
+                       % f["block"])
+            return
+        b = matches[-1]
+        cfg = self.blocks[b]
+        ks = np.nonzero(self.block_of == b)[0]
+        out, _ = cfg.tables["ITEM_OUTPUT"]
+        item = f["item"]
+        q = int(out[item] & 3)
+        items, bunches = self._deadtime_factors(ks, q, cfg)
+        key = str(item)
+        where = "block %d item %d" % (f["block"], item)
+        if key not in items:
+            if f["items"] >= 0 or f["bunches"] >= 0:
+                self.mismatches.append("data corruption: %s: software found correction factors "
+                                       "%.9f and %.9f for an item with no TAP in the model"
+                                       % (where, f["items"], f["bunches"]))
+            return
+        self.bump("factor_checks")
+        for name, mine, seen in (("item counts", items[key], f["items"]),
+                                 ("per-bunch dead-time", bunches[key], f["bunches"])):
+            if abs(mine - seen) > FACTOR_EXACT:
+                self.mismatches.append("data corruption: %s: correction factor from %s is %.12f "
+                                       "from what software read, %.12f in the model"
+                                       % (where, name, seen, mine))
+        taps = int(self.tap[ks, item].sum())
+        limit = factor_tolerance(bunches[key], taps)
+        if limit is None:
+            return
+        # After a re-lock some bunches occur once less than the N orbits of the block, so the
+        # per-bunch factor is biased and the two need not agree.
+        visits = np.bincount(self.x[ks], minlength=ORBIT)
+        if (visits != int((self.x[ks] == 0).sum())).any():
+            self.bump("factor_agreements_skipped")
+            return
+        self.bump("factor_agreements")
+        if abs(items[key] - bunches[key]) > limit:
+            self.error("%s: the two correction factors %.6f and %.6f differ by more than %.6f "
+                       "(%d TAPs)" % (where, items[key], bunches[key], limit, taps))
 
     # TIMING WORDS
     def expected_words(self):
@@ -1565,6 +2137,9 @@ class Model:
             if reg.name == "ALIGN_ERRFLAGS":
                 self._check_flag_read(r, "ALIGN_ERRFLAGS", self.flag_timelines)
                 continue
+            if reg.name == "MON_STATUS":
+                self._check_mon_status(r)
+                continue
             c = (r["time"] - self.t0) // PHASES if r["time"] >= self.t0 else -1
             if c < 0:
                 continue
@@ -1708,6 +2283,18 @@ COVER_GOALS = {
                 "irq_low_cycles": 1000},
     "random": {"boundaries": 4, "l1a": 100, "reads_checked": 30},
     "random_cal": {"boundaries": 4, "l1a": 100, "cal_grants": 10},
+    "count_random": {"blocks_read_whole": 6, "records_read": 6,
+                     "factor_checks": 16, "factor_agreements": 12, "ecr": 6, "l1a": 300,
+                     "mon_open_beats": 100, "mon_slverr_beats": 50, "mon_writes": 3},
+    "count_flush": {"blocks_read_whole": 6, "blocks_read_32bit": 1, "records_read": 6,
+                    "l1a_ecr_boundary": 4, "boundary_waits": 1, "mon_open_beats": 5000,
+                    "mon_open_nonzero": 100, "mon_closed_slverr": 1, "mon_status_exact_ready": 3,
+                    "hist_sel_held": 1, "hist_sel_swapped": 1},
+    "count_orbit_errors": {"blocks_read_whole": 5, "blocks_read_32bit": 1, "early_orbits": 2,
+                           "missing_orbits": 1, "relocks": 1, "factor_checks": 12,
+                           "irq_high_cycles": 100, "mon_status_exact_ready": 4},
+    "count_switch": {"blocks_read_whole": 4, "blocks_read_32bit": 1, "det_tbp": 1000,
+                     "random_tbp": 1000, "swaps_with_groups_10": 3, "veto_source_0": 20},
 }
 
 

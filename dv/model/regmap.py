@@ -53,8 +53,8 @@ def _build_registers():
 
     add("ID", 0x000, RO, 0xFFFFFFFF, ID_VALUE)
     add("BUILD", 0x004, RO, 0xFFFFFFFF, BUILD_VALUE)
-    add("STATUS", 0x008, W1C, 0x1FF)
-    add("IRQ_MASK", 0x00C, RW, 0x1FF)
+    add("STATUS", 0x008, W1C, 0x3FF)
+    add("IRQ_MASK", 0x00C, RW, 0x3FF)
     add("SCRATCH", 0x010, RW, 0xFFFFFFFF)
     add("TIM_CTRL", 0x100, RW, 0xF, 3)
     add("TIM_STATUS", 0x104, RO, 0x7)
@@ -119,7 +119,7 @@ def _build_registers():
         add("BUSY_FRACTION", 0x980 + 4 * r, RO, 0xFFFFFFFF, index=r)
     for c in range(HIST_CHANNELS):
         add("HIST_SEL", 0xA00 + 4 * c, SHADOW, 0x7F3FF7, index=c, group=GRP_HISTOGRAM)
-    add("MON_STATUS", 0xB00, RO, 0x3F)
+    add("MON_STATUS", 0xB00, RO, 0x7F)
     return regs
 
 

@@ -136,7 +136,7 @@ class Bench:
         return stim
 
 
-def run_model(bench, out_words=None, irq=((0, 0),)):
+def run_model(bench, out_words=None, irq=((0, 0),), extra=()):
     """Run the model on the bench; with out_words write an output log from them first."""
     directory = tempfile.mkdtemp(dir=SCRATCH)
     stim = bench.build(directory)
@@ -144,6 +144,8 @@ def run_model(bench, out_words=None, irq=((0, 0),)):
     with open(out, "w") as f:
         for cycle, level in irq:
             f.write("Q %d %d\n" % (cycle, level))
+        for line in extra:
+            f.write(line + "\n")
         if out_words is not None:
             for cycle, value in out_words:
                 f.write("TW %d %0128x\n" % (cycle, value))
@@ -179,6 +181,39 @@ def configure_and_swap(b, setup, groups=0x7F, bunch_groups=True):
     setup(b)
     b.swap(groups)
     b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(1, 20)))
+
+
+class Monitor:
+    """Monitoring-port bursts in the form the testbench logs them."""
+
+    def __init__(self):
+        self.lines = []
+
+    def read(self, at, addr, results, size=3, burst=1, ident=5):
+        """One burst taken at cycle `at`; results are (resp, data), one beat a cycle later each."""
+        self.lines.append("MAR %d %x %06x %d %d %d" % (at, ident, addr, len(results) - 1, size,
+                                                       burst))
+        for n, (resp, data) in enumerate(results):
+            self.lines.append("MRB %d %d %06x %d %016x" % (at + 2 + n, at + 2 + n, addr + 8 * n,
+                                                          resp, data))
+
+    def factor(self, at, block, item, items, bunches):
+        self.lines.append("F %d %d %d %.17e %.17e" % (at, block, item, items, bunches))
+
+
+def counting_bench():
+    """Item 5 on input 0, which is set on every crossing; blocks 1 and 2 start at orbits 1 and 2,
+    channel 1 counts the TBP of item 5, and block 0 is released in orbit 1."""
+    b = Bench(orbits=3)
+    for k in range(b.crossings):
+        b.word(k, 0, 1)
+
+    def setup(b):
+        b.simple_item(5, 3, 0, 0)
+        b.reg("HIST_SEL", 1 | 5 << 4, index=1)
+    configure_and_swap(b, setup)
+    b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(1, 1000)))
+    return b
 
 
 class ModelTests(unittest.TestCase):
@@ -659,6 +694,91 @@ class ModelTests(unittest.TestCase):
         b.read(0x008, 0, at=at + 50)
         m, _, _ = run_model(b, irq=irq)
         self.assertEqual(len(errors(m)), 1)
+
+    def test_closed_set_histogram_and_records(self):
+        b = counting_bench()
+        k1 = b.event_crossing(1, 0)
+        k2 = b.event_crossing(2, 0)
+        m = Monitor()
+        m.read(b.cycle(k1 - 200), 0x000000 + 8 * 3072, [(2, 0)])  # no drain has ended yet
+        m.read(b.cycle(k1 + 300), 0x000000 + 8 * 3071, [(0, 0), (0, ORBIT), (0, 0)])
+        m.read(b.cycle(k1 + 310), 0x01FFF8, [(2, 0), (0, 0), (0, 1), (2, 0), (2, 0)])
+        m.read(b.cycle(k1 + 320), 0x020000, [(0, 0), (0, 1 << 63)])
+        m.read(b.cycle(k1 + 330), 0x00DEF8, [(2, 0)])  # counter 3567 + 1 is unmapped
+        m.read(b.cycle(k2 + 300), 0x200000 + 8 * 12 * 100, [(0, 1 << 16)])
+        m.read(b.cycle(k2 + 310), 0x100000 + 8 * 24 * 100, [(0, 1 << 32)])
+        m.read(b.cycle(k2 + 312), 0x100000 + 8 * 24 * ORBIT - 8, [(0, 0), (2, 0)])
+        m.read(b.cycle(k2 + 320), 0x000000 + 8 * 5, [(2, 0)], size=2)
+        m.read(b.cycle(k2 + 330), 0x000000 + 8 * 5, [(0, ORBIT), (0, 0), (0, 0)])
+        m.factor(b.cycle(k2 + 400), 1, 5, 1.0, 1.0)
+        b.read(0x008, 1 << 9 | 1 << 5, at=b.cycle(k2 + 260))
+        b.read(0xB00, 0x03, at=b.cycle(k2 + 270))
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        self.assertEqual(model.cover["mon_record_beats"], 4)
+        self.assertEqual(model.cover["records_read"], 1)
+        self.assertEqual(model.cover["factor_checks"], 1)
+        self.assertEqual(model.cover["status_exact"], 1)
+        self.assertEqual(model.cover["mon_status_exact_ready"], 1)
+        self.assertEqual(model.cover["mon_slverr_beats"], 6)
+
+        # every kind of wrong answer is caught
+        m = Monitor()
+        m.read(b.cycle(k1 - 200), 0x000000 + 8 * 3072, [(0, 0)])
+        m.read(b.cycle(k1 + 300), 0x000000 + 8 * 3072, [(0, ORBIT - 1)])
+        m.read(b.cycle(k1 + 310), 0x020000, [(0, 0), (0, 2)])
+        m.read(b.cycle(k1 + 330), 0x00DEF8, [(0, 0)])
+        m.read(b.cycle(k2 + 300), 0x200000 + 8 * 12 * 100, [(0, 2 << 16)])
+        m.read(b.cycle(k2 + 320), 0x000000 + 8 * 5, [(0, ORBIT)], size=2)
+        m.read(b.cycle(k2 + 330), 0x020000, [(0, 1), (0, 1)])
+        m.factor(b.cycle(k2 + 400), 1, 5, 0.99, 1.0)
+        b.read(0xB00, 0x01, at=b.cycle(k2 + 280))
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(len(model.mismatches), 5, model.mismatches)
+        self.assertEqual(len(errors(model)), 5, errors(model))  # MON_STATUS twice
+
+    def test_open_set_reads(self):
+        b = counting_bench()
+        k1 = b.event_crossing(1, 0)
+        m = Monitor()
+        m.read(b.cycle(k1 + 1), 0x010000 + 8 * 3072, [(0, 4)])  # block 0 may still be open
+        m.read(b.cycle(k1 + 20), 0x010000 + 8 * 3072, [(0, 0)])
+        m.read(b.cycle(k1 + 20) + 3, 0x010000 + 8 * 5, [(0, 15)])
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        m = Monitor()
+        m.read(b.cycle(k1 + 20), 0x010000 + 8 * 3072, [(0, ORBIT)])  # a count of block 0
+        m.read(b.cycle(k1 + 30), 0x010000 + 8 * 5, [(0, 40)])
+        m.read(b.cycle(k1 + 40), 0x010000 + 8 * 5, [(2, 0)])
+        m.lines.append("MAR %d 1 010000 0 3 1" % b.cycle(k1 + 50))
+        m.lines.append("MRB %d %d 010000 0 0" % (b.cycle(k1 + 50) + 2, b.cycle(k1 + 50) + 2))
+        m.lines.append("MRB %d %d 010000 0 0" % (b.cycle(k1 + 50) + 3, b.cycle(k1 + 50) + 3))
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(len(model.mismatches), 2, model.mismatches)
+        self.assertEqual(len(errors(model)), 3, errors(model))
+
+    def test_counter_vector_and_histogram_of_a_block(self):
+        b = counting_bench()
+        model, _, _ = run_model(b)
+        self.assertEqual(errors(model), [])
+        vector = model._block_vector(1)
+        self.assertEqual(vector[5], ORBIT)
+        self.assertEqual(vector[3072], ORBIT)
+        # TBP, TAP, TAV, input 0, and the L1As and TAPs of partition 0
+        self.assertEqual(sum(vector), 6 * ORBIT)
+        bins, known = model._block_hist(1)
+        self.assertTrue(known.all())
+        self.assertEqual(bins[1].tolist(), [1] * ORBIT)
+        self.assertEqual(int(bins.sum()), ORBIT)
+        self.assertEqual(model.records[0][1], (0, 0, 1))
+        self.assertEqual(model.records[1][1], (1, 1, 1))
+
+    def test_factor_tolerance(self):
+        self.assertIsNone(gm.factor_tolerance(0.5, 99))
+        self.assertAlmostEqual(gm.factor_tolerance(0.5, 10000), 6 * 0.005 + 1e-4)
+        self.assertAlmostEqual(gm.factor_tolerance(1.0, 400), 1 / 400)
 
     def test_compare_and_exit_status(self):
         b = Bench(orbits=2)

@@ -9,10 +9,12 @@ module gctp_tb_sources (
   int busy_rate;  // toggles per 65,536 cycles
   logic [31:0] cal_random_mask;  // requesters that raise and drop requests by themselves
   int cal_rate;
+  logic [95:0] cal_asked;  // last value handed to set_cal, ahead of the nonblocking update
 
   initial begin
     busy_in = '0;
     cal_req_in = '0;
+    cal_asked = '0;
     busy_random_mask = '0;
     cal_random_mask = '0;
   end
@@ -23,8 +25,30 @@ module gctp_tb_sources (
   endtask
 
   task automatic set_cal(logic [95:0] value);
+    cal_asked = value;
     cal_req_in <= value;
     $fdisplay(stim_fd, "C %0d %024h", cycle + 1, value);
+  endtask
+
+  // One requester changes; the others keep their levels.
+  task automatic set_request(int r, logic [2:0] value);
+    logic [95:0] next;
+    next = cal_asked;
+    next[3*r+:3] = value;
+    set_cal(next);
+  endtask
+
+  // The three bits of a request change one at a time, a cycle apart, to mimic skew.
+  task automatic set_request_skewed(int r, logic [2:0] value);
+    for (int b = 0; b < 3; b++) begin
+      logic [95:0] next;
+      next = cal_asked;
+      next[3*r+b] = value[b];
+      if (next != cal_asked) begin
+        set_cal(next);
+        @(posedge clk);
+      end
+    end
   endtask
 
   always @(posedge clk) begin

@@ -28,6 +28,8 @@ module tb;
   localparam logic [19:0] RegLbStatus = 20'h00190;
   localparam logic [19:0] RegLbNumber = 20'h00194;
   localparam logic [19:0] RegLbClosedNumber = 20'h00198;
+  localparam logic [19:0] RegLbClosedFirstOrbit = 20'h0019C;
+  localparam logic [19:0] RegLbClosedOrbits = 20'h001A0;
   localparam logic [19:0] RegAlignCfg = 20'h00200;
   localparam logic [19:0] RegAlignMask = 20'h00204;
   localparam logic [19:0] RegAlignErrors0 = 20'h00208;
@@ -49,6 +51,7 @@ module tb;
   localparam logic [19:0] RegCalEnable = 20'h00808;
   localparam logic [19:0] RegFreqStatus = 20'h00908;
   localparam logic [19:0] RegHistSel = 20'h00A00;
+  localparam logic [19:0] RegMonStatus = 20'h00B00;
   localparam logic [19:0] TabTermSelect = 20'h10000;
   localparam logic [19:0] TabTermTable = 20'h20000;
   localparam logic [19:0] TabItemTerms = 20'h30000;
@@ -67,6 +70,7 @@ module tb;
   localparam int GrpItem = 8;
   localparam int GrpPrescale = 16;
   localparam int GrpBunchGroup = 32;
+  localparam int GrpHistogram = 64;
   localparam int GrpAll = 127;
 
   // CLOCKS AND RESETS
@@ -74,7 +78,8 @@ module tb;
   logic ref_clk = 0;
   logic rst_n = 0;
   logic ref_rst_n = 0;
-  always #1.25 clk = !clk;
+  realtime clk_half_period = 1.25ns;  // the monitor tests move the bunch clock off nominal
+  always #(clk_half_period) clk = !clk;
   initial begin
     #3.3;
     forever #5 ref_clk = !ref_clk;
@@ -265,7 +270,12 @@ module tb;
       .rresp(s_axi_rresp),
       .rlast(s_axi_rlast),
       .rvalid(s_axi_rvalid),
-      .rready(s_axi_rready),
+      .rready(s_axi_rready)
+  );
+
+  gctp_tb_records u_records (
+      .clk(clk),
+      .rst_n(rst_n),
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -624,20 +634,23 @@ module tb;
   endtask
 
   task automatic finish();
+    u_monitor.enabled = 0;
+    wait (!u_monitor.read_locked && !u_monitor.write_locked);
     wait_cycles(200);
     $fdisplay(stim_fd, "END %0d", cycle);
     $fclose(stim_fd);
     $fclose(out_fd);
     $display("testbench: %0d AXI4-Lite writes, %0d reads, %0d aborted, longest answer %0d cycles",
              u_axil.writes, u_axil.reads, u_axil.aborts, u_axil.longest);
-    $display("testbench: %0d monitoring bursts checked, %0d cycles simulated",
-             u_monitor.bursts_checked, cycle);
+    $display("testbench: %0d monitoring bursts, %0d beats read, %0d cycles simulated",
+             u_monitor.bursts_checked, u_monitor.beats_read, cycle);
     if (tb_errors != 0) $error("testbench found %0d problems", tb_errors);
     else $display("TEST PASSED");
     $finish;
   endtask
 
   `include "tb_scenarios.svh"
+  `include "tb_periphery.svh"
 
   // MAIN
   initial begin

@@ -674,7 +674,7 @@ task automatic scenario_random(bit calibration);
   u_sources.cal_random_mask = $urandom();
   u_sources.cal_rate = 2000;
   random_image(48, 32);
-  if (!calibration) cal_ctrl = 0;
+  cal_ctrl = calibration ? cal_ctrl | 32'h100 : 0;  // calibration on in every image
   load(GrpAll);
   register_checks();
   u_axil.write(RegLbOrbits, $urandom_range(2, 1));
@@ -690,7 +690,7 @@ task automatic scenario_random(bit calibration);
     int groups;
     groups = $urandom_range(GrpAll, 1);
     random_image(48, 32);
-    if (!calibration) cal_ctrl = 0;
+    cal_ctrl = calibration ? cal_ctrl | 32'h100 : 0;  // calibration on in every image
     push_term_selects(1);
     if (groups & (GrpItem | GrpPrescale | GrpTermSelect | GrpTermTable))
       groups |= GrpItem | GrpPrescale | GrpTermSelect | GrpTermTable;
@@ -730,13 +730,473 @@ task automatic scenario_random(bit calibration);
       join
       u_axil.write(RegBcrCtrl, 32'h0001_0000);
       random_image(48, 32);
-      if (!calibration) cal_ctrl = 0;
+      cal_ctrl = calibration ? cal_ctrl | 32'h100 : 0;  // calibration on in every image
       load(GrpAll);
       u_axil.write(RegLbCtrl, 1);
       for (int q = 0; q < PARTS; q++) write_timed(RegEcrCtrl + 20'h10 * q, 5 | 1 << 16);
     end
     wait_orbits(1);
   end
+endtask
+
+// COUNTING AND MONITORING
+localparam int Counters = 3568;
+localparam int Channels = 48;
+localparam logic [23:0] MonClosed = 24'h000000;
+localparam logic [23:0] MonOpen = 24'h010000;
+localparam logic [23:0] MonRecords = 24'h020000;
+localparam logic [23:0] MonHist = 24'h100000;
+localparam logic [23:0] MonPacked = 24'h200000;
+localparam int HistOff = 0;
+localparam int HistTbp = 1;
+localparam int HistTap = 2;
+localparam int HistTav = 3;
+localparam int HistVeto = 4;
+localparam int HistBusy = 5;
+
+int unsigned hist_sel[Channels];
+int lumi_item[PARTS] = '{-1, -1, -1, -1};
+int lumi_tap_channel[PARTS];
+int lumi_veto_channel[PARTS];
+longint unsigned closed_counts[Counters];
+int unsigned packed_bins[ORBIT*Channels];
+logic [31:0] last_lb_number;
+int blocks_read;
+bit closed_irq;  // wait for the closed_ready interrupt instead of polling MON_STATUS
+
+function automatic int unsigned hist_select(int kind, int index, int mask = 0);
+  return kind | index << 4 | mask << 16;
+endfunction
+
+function automatic int unsigned random_hist_select();
+  case ($urandom_range(
+      9, 0
+  ))
+    0: return hist_select(HistOff, 0);
+    1: return hist_select(HistTbp, $urandom_range(ITEMS - 1, 0));
+    2: return hist_select(HistTap, $urandom_range(ITEMS - 1, 0));
+    3: return hist_select(HistTav, $urandom_range(ITEMS - 1, 0));
+    4, 5: return hist_select(HistVeto, $urandom_range(PARTS - 1, 0), $urandom_range(127, 0));
+    6: return hist_select(HistVeto, $urandom_range(PARTS - 1, 0), 0);
+    7: return hist_select(HistBusy, $urandom_range(TW_PORTS - 1, 0));
+    default: return hist_select($urandom_range(7, 6), $urandom_range(1023, 0));
+  endcase
+endfunction
+
+task automatic push_hist_sel();
+  for (int c = 0; c < Channels; c++) push(RegHistSel + 4 * c, hist_sel[c]);
+endtask
+
+// Channels 2q and 2q + 1 hold the TAP of partition q's luminosity item and the veto of q with
+// every source, the inputs of the per-bunch correction factor.
+task automatic lumi_channels();
+  for (int q = 0; q < PARTS; q++) begin
+    if (lumi_item[q] < 0) continue;
+    lumi_tap_channel[q] = 2 * q;
+    lumi_veto_channel[q] = 2 * q + 1;
+    hist_sel[2*q] = hist_select(HistTap, lumi_item[q]);
+    hist_sel[2*q+1] = hist_select(HistVeto, q, 127);
+  end
+endtask
+
+// A luminosity item per partition fires at random on its own random generator, unprescaled.
+task automatic lumi_items(int thresh = 24'h300000);
+  for (int q = 0; q < PARTS; q++) begin
+    lumi_item[q] = ITEMS - 8 + q;
+    image_wire_term(TERMS - 4 + q, 384 + q);
+    image_item(lumi_item[q], TERMS - 4 + q, q, 8'h80);
+    rgen_thresh[q] = thresh;
+  end
+endtask
+
+// Waits until LB_NUMBER moves on.
+task automatic wait_boundary(int max_orbits);
+  logic [31:0] value;
+  longint start;
+  start = cycle;
+  do begin
+    wait_cycles(100);
+    u_axil.read(RegLbNumber, value);
+  end while (value == last_lb_number && cycle - start < longint'(max_orbits) * ORBIT * 10);
+  if (value == last_lb_number) $display("testbench: no boundary in %0d orbits", max_orbits);
+  last_lb_number = value;
+endtask
+
+// Waits for the drain of the set that closed at the boundary just seen. The changeover comes
+// three crossings after the boundary, so a ready bit seen before it belongs to the block before.
+task automatic wait_closed_ready();
+  logic [31:0] value;
+  longint start;
+  wait_cycles(60);
+  start = cycle;
+  if (closed_irq) begin
+    while (irq !== 1'b1 && cycle - start < 300 * 10) @(posedge clk);
+    u_axil.read(RegMonStatus, value);
+    u_axil.write(RegStatus, 1 << 9);
+  end else begin
+    do begin
+      wait_cycles(40);
+      u_axil.read(RegMonStatus, value);
+    end while (!value[0] && cycle - start < 300 * 10);
+  end
+  if (!value[0]) $display("testbench: MON_STATUS.closed_ready still 0 at cycle %0d", cycle);
+endtask
+
+task automatic read_closed_counters();
+  logic [63:0] data[$];
+  u_monitor.read_range(MonClosed, Counters, data);
+  foreach (data[k]) closed_counts[k] = data[k][47:0];
+endtask
+
+task automatic read_packed_histogram();
+  logic [63:0] data[$];
+  u_monitor.read_range(MonPacked, 12 * ORBIT, data);
+  foreach (data[w])
+    for (int j = 0; j < 4; j++) packed_bins[(w/12)*Channels+4*(w%12)+j] = data[w][16*j+:16];
+endtask
+
+// Both correction factors of every luminosity item, from the counts and bins just read.
+task automatic log_factors(logic [31:0] number, logic [31:0] orbits);
+  for (int q = 0; q < PARTS; q++) begin
+    real taps, tavs, from_items, from_bunches, sum, weight;
+    int i;
+    i = lumi_item[q];
+    if (i < 0) continue;
+    taps = real'(closed_counts[1024+i]);
+    tavs = real'(closed_counts[2048+i]);
+    from_items = (taps > 0) ? tavs / taps : -1.0;
+    sum = 0.0;
+    weight = 0.0;
+    for (int b = 0; b < ORBIT; b++) begin
+      real a, v;
+      a = real'(packed_bins[b*Channels+lumi_tap_channel[q]]);
+      v = real'(packed_bins[b*Channels+lumi_veto_channel[q]]);
+      if (orbits != 0) sum += a * (1.0 - v / real'(orbits));
+      weight += a;
+    end
+    from_bunches = (weight > 0 && orbits != 0) ? sum / weight : -1.0;
+    $fdisplay(out_fd, "F %0d %0d %0d %.17e %.17e", cycle, number, i, from_items, from_bunches);
+  end
+endtask
+
+// Reads the closed set (counters and packed bins, the 32-bit bins when asked), takes the block
+// record, logs the correction factors and releases the block.
+task automatic read_closed_block(bit full_bins, bit release_block = 1);
+  logic [63:0] data[$];
+  logic [31:0] number, orbits, status;
+  read_closed_counters();
+  read_packed_histogram();
+  if (full_bins) u_monitor.read_range(MonHist, 24 * ORBIT, data);
+  u_monitor.read_burst(MonRecords, 1, 4'($urandom()));
+  number = u_monitor.last_data[0][31:0];
+  orbits = u_monitor.last_data[1][31:0];
+  if (u_monitor.last_data[1][63]) $display("testbench: no block record after a boundary");
+  else log_factors(number, orbits);
+  u_axil.read(RegMonStatus, status);
+  blocks_read++;
+  if (release_block) u_axil.write(RegLbCmd, 2);
+endtask
+
+task automatic close_and_read(bit full_bins);
+  wait_closed_ready();
+  read_closed_block(full_bins);
+endtask
+
+// Single-beat reads of the open set, back to back, for `cycles` cycles.
+task automatic poll_open_set(int cycles, int first, int last);
+  longint start;
+  int keep_ready, keep_delay;
+  keep_ready = u_monitor.rready_percent;
+  keep_delay = u_monitor.arvalid_delay_max;
+  u_monitor.rready_percent = 100;
+  u_monitor.arvalid_delay_max = 0;
+  start = cycle;
+  while (cycle - start < cycles)
+    u_monitor.read_burst(MonOpen + 24'(8 * $urandom_range(last, first)), 0, 4'($urandom()));
+  u_monitor.rready_percent = keep_ready;
+  u_monitor.arvalid_delay_max = keep_delay;
+endtask
+
+// Reads the closed set, the records and MON_STATUS while the boundary goes past.
+task automatic reads_across_boundary();
+  logic [31:0] value;
+  wait_crossing(ORBIT - 4, $urandom_range(9, 0));
+  fork
+    for (int n = 0; n < 6; n++) begin
+      u_monitor.read_burst(MonClosed + 24'(8 * (Counters - 40)), 39, 4'($urandom()));
+      u_monitor.read_burst(MonPacked + 24'(8 * 12 * $urandom_range(ORBIT - 20, 0)), 15, 4'(n));
+    end
+    for (int n = 0; n < 12; n++) u_axil.read(RegMonStatus, value);
+  join
+endtask
+
+task automatic count_start(int gap_min = 300, int gap_max = 2000);
+  bring_up();
+  releaser_on = 0;
+  blocks_read = 0;
+  last_lb_number = 0;
+  u_monitor.background_records = 0;
+  u_monitor.background_gap_min = gap_min;
+  u_monitor.background_gap_max = gap_max;
+  for (int c = 0; c < Channels; c++) hist_sel[c] = 0;
+  for (int q = 0; q < PARTS; q++) lumi_item[q] = -1;
+endtask
+
+// First configuration: the boundary closes block 0, which is read like any other.
+task automatic count_load(int groups, bit full_bins = 0);
+  push_hist_sel();
+  load(groups | GrpHistogram);
+  last_lb_number = 1;
+  close_and_read(full_bins);
+endtask
+
+task automatic count_random_reconfig();
+  int groups;
+  groups = $urandom_range(GrpAll, 1);
+  random_image(48, 32);
+  cal_ctrl = 0;
+  lumi_items($urandom_range(24'h600000, 24'h080000));
+  if (groups & (GrpItem | GrpPrescale | GrpTermSelect | GrpTermTable))
+    groups |= GrpItem | GrpPrescale | GrpTermSelect | GrpTermTable;
+  for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
+  lumi_channels();
+  push_term_selects(1);
+  push_groups(groups);
+  if (groups & GrpHistogram) push_hist_sel();
+  issue($urandom_range(1, 0), $urandom_range(1, 0));
+  u_axil.write(RegLbArm, groups);
+endtask
+
+task automatic scenario_count_random();
+  count_start(200, 1500);
+  random_links(1);
+  u_sources.busy_random_mask = $urandom();
+  u_sources.busy_rate = 3000;
+  random_image(48, 32);
+  cal_ctrl = 0;
+  lumi_items();
+  for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
+  lumi_channels();
+  count_load(GrpAll, 0);
+  u_axil.write(RegLbOrbits, $urandom_range(10, 2));
+  u_axil.write(RegLbCtrl, 1);
+  for (int q = 0; q < PARTS; q++) begin
+    u_axil.write(RegEcrGuard + 20'h10 * q, $urandom_range(16'h0F0F, 0));
+    u_axil.write(RegEcrPeriod + 20'h10 * q, $urandom_range(3, 0));
+    write_timed(RegEcrCtrl + 20'h10 * q, $urandom_range(ORBIT - 300, 0) | 1 << 16);
+  end
+  while (blocks_read < 6) begin
+    logic [31:0] armed;
+    u_monitor.rready_percent = $urandom_range(100, 50);
+
+    // A new image goes into the shadow banks only once the last arm has been taken.
+    u_axil.read(RegLbArm, armed);
+    if (armed == 0 && $urandom_range(2, 0) == 0) count_random_reconfig();
+    u_axil.write(RegLbOrbits, $urandom_range(10, 2));
+    if ($urandom_range(1, 0) == 0) u_axil.write(RegLbCmd, 1);
+    fork
+      wait_boundary(14);
+      begin
+        for (int k = 0; k < 4; k++) begin
+          wait_cycles($urandom_range(20000, 2000));
+          case ($urandom_range(
+              3, 0
+          ))
+            0: write_timed(RegPartOndemand + 20'h40 * $urandom_range(3, 0), $urandom_range(1, 0));
+            1:
+            write_timed(RegEcrCtrl + 20'h10 * $urandom_range(3, 0), $urandom_range(ORBIT, 0
+                        ) | $urandom_range(1, 0) << 16 | 1 << 17);
+            2: if ($urandom_range(2, 0) == 0) u_axil.write(RegLbCmd, 1);
+            default: poll_open_set(300, 0, Counters + 8);
+          endcase
+        end
+      end
+    join_any
+    wait fork;
+    close_and_read(0);
+  end
+  u_axil.write(RegLbCtrl, 0);
+  wait_orbits(1);
+endtask
+
+// Items that fire on every crossing, with their counters last in the flush order: item 1023
+// (TBP, TAP and TAV 1023, 2047 and 3071), busy input 31 (3503) and partitions 2 and 3 (3536 to
+// 3567). Blocks end by software close commands with early, late and racing releases.
+task automatic scenario_count_flush();
+  logic [31:0] value;
+  count_start(400, 2500);
+  all_links(0);
+  u_beam.mode[0] = ModeOnes;
+  image_wire_term(0, 0);
+  image_item(1023, 0, 3, 8'h01);
+  image_item(1022, 0, 2, 8'h02);
+  image_item(1021, 0, 2, 8'h04, 1856);
+  image_item(1019, 0, 1, 8'h08, 384, 1);
+  part_busy[2] = 32'h8000_0000;
+  part_deadtime[1] = 2;
+  ports_round_robin();
+  hist_sel[0] = hist_select(HistTbp, 1023);
+  hist_sel[1] = hist_select(HistTap, 1023);
+  hist_sel[2] = hist_select(HistTav, 1023);
+  hist_sel[3] = hist_select(HistVeto, 2, 1);
+  hist_sel[4] = hist_select(HistVeto, 3, 127);
+  hist_sel[5] = hist_select(HistBusy, 31);
+  hist_sel[6] = hist_select(HistTav, 1019);
+  hist_sel[7] = hist_select(HistVeto, 1, 4);
+  for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
+  u_sources.set_busy(32'h8000_0000);
+  for (int q = 0; q < PARTS; q++) u_axil.write(RegEcrPeriod + 20'h10 * q, 1);
+  for (int q = 0; q < PARTS; q++) write_timed(RegEcrCtrl + 20'h10 * q, 0 | 1 << 16);
+
+  // Block 0 holds inputs and busy 31 from the bring-up, block 1 the items for a few orbits. The
+  // open reads right after the next boundary must show neither.
+  count_load(GrpAll, 0);
+  wait_orbits(1);
+  u_axil.write(RegLbCmd, 1);
+  wait_boundary(4);
+  poll_open_set(300, Counters - 65, Counters - 1);
+  poll_open_set(100, 3072, 3072);
+  poll_open_set(100, 1023, 1023);
+  poll_open_set(100, 3071, 3071);
+  wait_closed_ready();
+  read_closed_block(1, 0);
+
+  // A late release: the due block waits one orbit while open reads run back to back.
+  u_axil.write(RegLbCmd, 1);
+  wait_crossing(ORBIT - 2, 5);
+  u_axil.write(RegLbCmd, 2);
+  u_axil.read(RegLbStatus, value);
+  poll_open_set(ORBIT * 10 - 500, Counters - 16, Counters - 1);
+  wait_boundary(3);
+
+  // A release written while the drain runs; the next boundary still waits for the drain.
+  u_axil.write(RegLbCmd, 2);
+  u_axil.read(RegLbStatus, value);
+  u_axil.read(RegMonStatus, value);
+  wait_closed_ready();
+  read_closed_block(0, 0);
+
+  // HIST_SEL rewritten without an arm: the next block keeps the old selection.
+  for (int c = 8; c < Channels; c++) u_axil.write(RegHistSel + 4 * c, random_hist_select());
+  u_axil.write(RegLbCmd, 1);
+  reads_across_boundary();
+  wait_boundary(3);
+  close_and_read(0);
+
+  // ... and armed: the block after it takes the new one.
+  for (int c = 8; c < Channels; c++) u_axil.write(RegHistSel + 4 * c, random_hist_select());
+  u_axil.write(RegLbArm, GrpHistogram);
+  u_axil.write(RegLbCmd, 1);
+  wait_boundary(3);
+  close_and_read(0);
+  u_axil.write(RegLbCmd, 1);
+  reads_across_boundary();
+  wait_boundary(3);
+  close_and_read(0);
+  wait_orbits(1);
+endtask
+
+// Orbit errors inside blocks, a re-lock in the first orbit of a block and a core reset inside a
+// block, with one-orbit automatic blocks that wait for software to read them.
+task automatic count_errors_setup();
+  all_links(2);
+  u_beam.mode[0] = ModeOnes;
+  image_wire_term(0, 0);
+  image_item(1023, 0, 3, 8'h01);
+  image_item(5, 0, 0, 8'h01, 700);
+  lumi_items(24'h400000);
+  lumi_item[3] = -1;
+  part_ctrl[0] = 1 << 1;
+  part_ctrl[1] = 1 << 1;
+  part_deadtime[2] = 3;
+  ports_round_robin();
+  for (int c = 0; c < Channels; c++) hist_sel[c] = random_hist_select();
+  lumi_channels();
+  hist_sel[40] = hist_select(HistTbp, 1023);
+  hist_sel[41] = hist_select(HistVeto, 0, 64);
+  hist_sel[42] = hist_select(HistTap, 5);
+endtask
+
+task automatic scenario_count_orbit_errors();
+  count_start(600, 3000);
+  closed_irq = 1;
+  u_axil.write(RegIrqMask, 1 << 9);
+  count_errors_setup();
+  count_load(GrpAll, 0);
+  u_axil.write(RegLbCtrl, 1);
+
+  // an early pulse and a missing one, each inside a block
+  u_beam.early_at = (u_beam.pulse_at + 1500) % ORBIT;
+  wait_boundary(4);
+  close_and_read(0);
+  u_beam.miss_next = 1;
+  wait_boundary(4);
+  close_and_read(0);
+
+  // the pulse moves to crossing 2000 of the first orbit of a block: a re-lock at once
+  u_axil.write(RegTimCtrl, 1);
+  wait_boundary(4);
+  u_beam.pulse_at = (u_beam.pulse_at + 2000) % ORBIT;
+  close_and_read(1);
+  wait_boundary(4);
+  close_and_read(0);
+
+  // a core reset inside a block, then the same configuration again
+  wait_crossing(1200);
+  core_reset($urandom_range(30, 2));
+  u_axil.write(RegBcrCtrl, 32'h0001_0000);
+  u_axil.write(RegIrqMask, 1 << 9);
+  u_axil.write(RegTimCtrl, 1);
+  count_load(GrpAll, 0);
+  u_axil.write(RegLbCtrl, 1);
+  wait_boundary(4);
+  close_and_read(0);
+  wait_orbits(1);
+endtask
+
+// A prescale set switched at every boundary while items fire on every crossing, and busy edges
+// at every phase of the decision crossings of partitions 0 and 1.
+task automatic scenario_count_switch();
+  int sets[3][4] = '{'{384, 256, 1856, 2560}, '{1000, 256000, 257, 300}, '{256, 700, 384, 512}};
+  count_start(500, 3000);
+  all_links(0);
+  u_beam.mode[0] = ModeOnes;
+  always_on_items(4);
+  for (int q = 0; q < PARTS; q++) for (int n = 0; n < 4; n++) item_mode[q*64+n] = n % 2;
+  part_busy[0] = 32'h1;
+  part_busy[1] = 32'h2;
+  ports_round_robin();
+  for (int c = 0; c < 16; c++) hist_sel[c] = hist_select(HistTap, (c / 4) * 64 + c % 4);
+  for (int c = 16; c < 20; c++) hist_sel[c] = hist_select(HistTbp, (c - 16) * 64);
+  hist_sel[20] = hist_select(HistBusy, 0);
+  hist_sel[21] = hist_select(HistBusy, 1);
+  hist_sel[22] = hist_select(HistVeto, 0, 1);
+  hist_sel[23] = hist_select(HistVeto, 1, 127);
+  for (int c = 24; c < Channels; c++) hist_sel[c] = random_hist_select();
+  count_load(GrpAll, 0);
+  for (int s = 0; s < 3; s++) begin
+    for (int q = 0; q < PARTS; q++)
+    for (int n = 0; n < 4; n++) begin
+      item_ps[q*64+n]   = sets[s][(n+q)%4];
+      item_mode[q*64+n] = (n + s) % 2;
+    end
+    for (int l = 0; l < LANES; l++) ps_seed[l] = $urandom();
+    push_prescales();
+    issue();
+    u_axil.write(RegLbArm, GrpPrescale);
+    u_axil.write(RegLbCmd, 1);
+    fork
+      for (int n = 0; n < 40; n++) begin
+        wait_crossing(300 + 60 * n, n % 10);
+        u_sources.set_busy(32'h3);
+        wait_cycles(1 + (n / 10) % 4);
+        u_sources.set_busy(32'h0);
+      end
+      wait_boundary(3);
+    join
+    close_and_read(s == 1);
+  end
+  wait_orbits(1);
 endtask
 
 task automatic run_scenario(string name);
@@ -759,6 +1219,10 @@ task automatic run_scenario(string name);
     "aligner": scenario_aligner();
     "random": scenario_random(0);
     "random_cal": scenario_random(1);
-    default: $fatal(1, "unknown scenario %s", name);
+    "count_random": scenario_count_random();
+    "count_flush": scenario_count_flush();
+    "count_orbit_errors": scenario_count_orbit_errors();
+    "count_switch": scenario_count_switch();
+    default: run_periphery_scenario(name);
   endcase
 endtask

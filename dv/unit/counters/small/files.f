@@ -1,0 +1,2 @@
++define+COUNTERS_SMALL
+-f dv/unit/counters/files.f
