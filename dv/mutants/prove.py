@@ -24,6 +24,14 @@ def proof_job(row):
     return job if job.exists() else None
 
 
+def longest_timeout(row):
+    """The longest strategy time-out of a mutant's proof job, in seconds."""
+    job = proof_job(row)
+    text = job.read_text() if job else ""
+    timeouts = re.findall(r"^timeout\s+(\d+)", text, re.MULTILINE)
+    return max((int(value) for value in timeouts), default=0)
+
+
 def prepare(root, row):
     """Lays out gold/ and gate/ under root and mutates gate/. Returns a problem or None."""
     if root.exists():
@@ -94,8 +102,13 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     workers = max(1, options.jobs // EQY_JOBS)
+    # Jobs with the longest strategy time-out start first, so that a long proof does not start last.
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        results = list(pool.map(lambda row: prove(row, options.timeout), selected))
+        futures = {
+            row["id"]: pool.submit(prove, row, options.timeout)
+            for row in sorted(selected, key=longest_timeout, reverse=True)
+        }
+        results = [futures[row["id"]].result() for row in selected]
 
     passed = 0
     for row, (status, note) in zip(selected, results):

@@ -3,6 +3,7 @@ read_slang -I gold/rtl gold/rtl/core/gctp_timing_word.v --top gctp_timing_word -
 prep -top gctp_timing_word
 memory_map
 opt_clean
+# ports and flip-flops are the match points
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]
@@ -12,14 +13,17 @@ memory_map
 opt_clean
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
-# The BCR flags travel beside the event flags, and a word shows its BCR flag only for an event, so
-# both sets of stage registers are compared as one sequential partition.
+# A BCR flag travels beside its event flag, and a word shows it only for an event. The BCR flags are
+# left unmatched, and the event flags are brought into the partitions that read them.
 [match *]
-gold-nomatch early_bcr_reg,late_bcr_reg,early_valid_reg,late_valid_reg
-gate-nomatch early_bcr_reg,late_bcr_reg,early_valid_reg,late_valid_reg
+gold-nomatch early_bcr_reg,late_bcr_reg
+gate-nomatch early_bcr_reg,late_bcr_reg
 
 [collect *]
 join *
+
+[partition *]
+amend early_valid_reg,late_valid_reg
 
 [strategy sat]
 use sat

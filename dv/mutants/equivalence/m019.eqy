@@ -3,6 +3,7 @@ read_slang -I gold/rtl gold/rtl/core/gctp_timing_word.v --top gctp_timing_word -
 prep -top gctp_timing_word
 memory_map
 opt_clean
+# ports and flip-flops are the match points
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]

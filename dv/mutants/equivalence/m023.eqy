@@ -3,6 +3,7 @@ read_slang -I gold/rtl --dir-prefix gold/ -f gold/rtl/common/sim/fakeram.f gold/
 prep -top gctp_matrix
 memory_map
 opt_clean
+# ports and flip-flops are the match points
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]
@@ -12,14 +13,17 @@ memory_map
 opt_clean
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
-# The first-of-block flag is loaded with the valid flag of the stage, so the two are compared as one
-# sequential partition.
+# The first-of-block flag is loaded whenever the stage is valid, so its reset value is never used.
+# It is left unmatched, and the valid flag is brought into the partitions that read it.
 [match *]
-gold-nomatch pick_first_reg,pick_valid_reg
-gate-nomatch pick_first_reg,pick_valid_reg
+gold-nomatch pick_first_reg
+gate-nomatch pick_first_reg
 
 [collect *]
 join *
+
+[partition *]
+amend pick_valid_reg
 
 [strategy sat]
 use sat

@@ -3,6 +3,7 @@ read_slang -I gold/rtl gold/rtl/common/gctp_ram_sp.v gold/rtl/core/gctp_timing_o
 prep -top gctp_bunch_group_context
 memory_map
 opt_clean
+# ports and flip-flops are the match points
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]
@@ -12,15 +13,14 @@ memory_map
 opt_clean
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
-# The crossing predictions stay below ORBIT, so map addresses stay below 2 x ORBIT and the extra
-# words of the larger map are never written or read. The map read is therefore compared together
-# with the crossing counters.
-[match *]
-gold-nomatch u_orbit.xing_reg,u_orbit.xing_next2_reg
-gate-nomatch u_orbit.xing_reg,u_orbit.xing_next2_reg
-
 [collect *]
 join *
+
+# The crossing predictions stay below ORBIT, so map addresses stay below 2 x ORBIT and the extra
+# words of the larger map are never written or read. The crossing counters of the timing unit are
+# brought into the partitions that read them.
+[partition *]
+amend u_orbit.xing_reg,u_orbit.xing_next2_reg
 
 [strategy sat]
 use sat

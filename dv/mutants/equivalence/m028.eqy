@@ -3,6 +3,7 @@ read_slang -I gold/rtl gold/rtl/core/gctp_veto_bucket.v gold/rtl/core/gctp_veto_
 prep -top gctp_veto
 memory_map
 opt_clean
+# ports and flip-flops are the match points
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]
@@ -12,14 +13,17 @@ memory_map
 opt_clean
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
-# The slot of a TAP beat is loaded with its valid flag, so the two are compared as one sequential
-# partition.
+# The slot of a TAP beat is loaded whenever the beat is valid, so its reset value is never used. It
+# is left unmatched, and the valid flag is brought into the partitions that read it.
 [match *]
-gold-nomatch beat_slot_reg,beat_valid_reg
-gate-nomatch beat_slot_reg,beat_valid_reg
+gold-nomatch beat_slot_reg
+gate-nomatch beat_slot_reg
 
 [collect *]
 join *
+
+[partition *]
+amend beat_valid_reg
 
 [strategy sat]
 use sat

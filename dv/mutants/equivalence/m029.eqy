@@ -3,6 +3,7 @@ read_slang -I gold/rtl gold/rtl/core/gctp_veto_bucket.v gold/rtl/core/gctp_veto_
 prep -top gctp_veto_partition
 memory_map
 opt_clean
+# ports and flip-flops are the match points
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]

@@ -1,0 +1,5 @@
+-f rtl/central.f
+-f rtl/common/sim/fakeram.f
+dv/checkers/gctp_core_chk.sv
+formal/core/gctp_core_formal.sv
+formal/core/reach_tb.sv
