@@ -2,9 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it, and a second set of
-cases came from a later reading of the plan and the requirements. Each row gives the failing case, its
-severity, what was done, and the test or run that covers it. "Not built" means the unit has not been
-built yet: the rule is in the interface specification and the case is in the test plan.
+cases came from a later reading of the plan and the requirements. The rules added for the counting
+units and the periphery were reviewed the same way before they were settled. Each row gives the
+failing case, its severity, what was done, and the test or run that covers it. "Not covered" means
+that no test or run exercises the case yet.
 
 Plan review
 -----------
@@ -28,12 +29,15 @@ Plan review
        front counter wraps.
      - serious
      - Four read-modify-writes per crossing per bank, two cycles kept for software reads.
-     - not built (counter engine)
+     - ``counters`` unit test (reads of both sets at full rate, latency bound), ``top_count_flush``
+       (open-set reads back to back while items fire every crossing)
    * - The drain starts before the last events of the old block reach the counter engine, and their
        counts land two blocks later.
      - serious
      - The drain starts when the first event of the new block reaches the engine.
-     - not built (counter engine)
+     - ``counters`` and ``counters_small`` unit tests, ``top_count_flush`` (an L1A and an ECR on
+       every boundary crossing, items firing on every crossing), the conservation proof
+       (``make formal``)
    * - Bucket time stamps taken from the wrapping crossing number leak at the wrong time or never.
      - serious
      - Stamps from a free-running 17-bit count of event crossings.
@@ -43,7 +47,8 @@ Plan review
        stale bins.
      - serious
      - A written-this-block flag per bin and set.
-     - not built (histogrammer)
+     - ``top_count_orbit_errors`` (a re-lock in the first orbit of a block, a core reset in
+       mid-block, every bin compared)
    * - A zero xorshift seed fixes a lane at zero and every item of the lane accepts every TBP.
      - serious
      - Distinct nonzero reset seeds, a zero write replaced by a constant, an assertion on the state.
@@ -51,16 +56,18 @@ Plan review
    * - A whole block cannot be read through the 64-bit port when blocks are two orbits long.
      - serious
      - Packed view of four 16-bit bins per beat.
-     - not built (monitoring port)
+     - ``top_count_random`` (blocks of 2 to 10 orbits, every counter and packed bin read before the
+       release)
    * - The calibration arbiter needs the bunch-group bit before the RAM is read.
      - serious
      - The word of crossing n is read at local crossing n-2 and ``bg_bits_next`` is given to the
        arbiter.
-     - ``bunch_group`` unit test (read ahead); grant placement not built (calibration arbiter)
+     - ``bunch_group`` unit test (read ahead), ``top_cal_partitions`` and ``top_random_cal`` (every
+       grant on a crossing of the calibration group)
    * - A read of the open counter set just after a boundary returns a value from two blocks earlier.
      - lesser
      - Zero for a counter the first pass has not reached.
-     - not built (counter engine)
+     - ``counters`` unit test, ``top_count_flush`` (open-set reads right after a boundary)
    * - At P = 1 the random-mode cut is 2^24 and does not fit 24 bits.
      - lesser
      - 25-bit cut.
@@ -73,11 +80,11 @@ Plan review
    * - Histogram source changes take effect at once and mix two sources in a block.
      - lesser
      - Channel selections are in the HISTOGRAM group.
-     - not built (histogrammer)
+     - ``top_count_flush`` (``HIST_SEL`` rewritten without and with the group armed)
    * - Per-partition readout windows make queued slot ranges unordered.
      - lesser
      - One window for all partitions.
-     - not built (readout builder)
+     - ``top_readout_window_change``, ``top_readout_overlap``
    * - Shallow wide tables in 64-deep macros waste most rows.
      - lesser
      - Flop arrays for the 16-entry tables.
@@ -106,17 +113,104 @@ Second reading
      - serious
      - One calibration input per partition (390 to 393), driven for the granted requester's
        partition.
-     - not built (calibration arbiter)
+     - ``top_cal_partitions``, the isolation proof (``make formal``)
    * - In slave mode readout busy rises too late for the upstream pipeline and records are lost.
      - serious
      - A programmable threshold on free records and slots covering the round trip drives
        ``busy_out``.
-     - not built (stand-alone build)
+     - ``standalone_slave_readout``, ``standalone_slave_readout_links`` and
+       ``standalone_slave_readout_small`` (the loss with too small a threshold), against
+       expectations computed in the stand-alone testbench, not against the model
    * - One held calibration request is granted on every calibration crossing.
      - serious
      - A granted requester is ignored until its request has been zero on two successive samples.
-     - not built (calibration arbiter)
+     - ``top_cal_held``
    * - Histogram bins not visited in a block after a re-lock read back counts of an older block.
      - serious
      - A bin not visited in the block reads zero in both views.
-     - not built (histogrammer)
+     - ``top_count_orbit_errors``
+
+Counting and periphery rules
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Readout busy counted the slots up to the newest record's window only, so while the oldest
+       record waited for ``tready`` no slot was used up. An L1A 76 crossings after a lone queued
+       record (W = 2, ``tready`` low) was accepted and its record did not fit.
+     - serious
+     - The busy rule counts the slots from the oldest queued record's first crossing to the
+       decision crossing; a record fits when that span, to the end of its own window, is at most
+       80 crossings.
+     - ``top_readout_backpressure``, ``top_readout_overlap``, the readout checker (no drop while
+       busy is enabled), the records proof (``make formal``)
+   * - Four partitions with W = 2, an L1A every crossing and dead-time 0 filled the store past 80
+       crossings under the same rule, with ``tready`` high.
+     - serious
+     - As above.
+     - ``top_readout_overlap``
+   * - The stand-alone threshold read free slots by the old count while the drop check used the
+       waiting time of the oldest record, so records were lost with the threshold set by the
+       formula.
+     - serious
+     - The free slots given to the slave interface use the busy rule's count.
+     - ``standalone_slave_readout``
+   * - The record of a closing block is queued at the boundary, three crossings before the
+       counter engine changes over, while the closed set still held the block before it and read
+       as ready. Software that saw the record read the wrong block with OKAY.
+     - serious
+     - ``MON_STATUS.closed_ready`` is cleared in the cycle the record is queued and set again when
+       the drain ends.
+     - not covered by a test yet
+   * - A boundary decided while the drain of the previous closed set still ran would reuse a set
+       before all its counts were in the RAM.
+     - serious
+     - The sequencer decides no boundary while ``cnt_draining`` is high, from the first event of a
+       block to the end of the drain and after a reset until the first pass has ended.
+     - ``counters`` unit test, ``top_count_flush`` (release written while the drain runs)
+   * - The calibration turn of the event of a re-lock crossing was specified from the renumbered
+       orbit, which the arbiter cannot know one crossing ahead.
+     - lesser
+     - The flywheel-predicted orbit is used, as for the bunch-group read.
+     - not covered: no test has a grant on a re-lock crossing
+   * - The drain bound was given for the central build only; in the formal build the drain
+       outlasts the first orbit's decision point.
+     - lesser
+     - A bound per build, and a minimum of two orbits per block in the formal build.
+     - ``counters_small`` unit test
+   * - A reference reset a few cycles from a gate edge had no defined outcome.
+     - lesser
+     - A window of 8 core cycles in which either outcome is allowed.
+     - ``top_mon_freq``
+   * - The busy monitor could be read as counting decision samples or crossing samples.
+     - lesser
+     - The sample of each local crossing from the crossing lock on.
+     - ``top_mon_busy``
+   * - A monitoring beat formed before a boundary and taken after it was not defined.
+     - lesser
+     - A beat is answered from the state when the port fetches it.
+     - not covered
+   * - A full record queue that gives up a record in the cycle a new one arrives.
+     - lesser
+     - The new record is kept.
+     - not covered
+   * - A burst or record cut by a core reset is left open at a master or sink that is not reset.
+     - lesser
+     - Stated: such a master or sink drops its open burst or packet.
+     - ``top_readout_core_reset``
+   * - A lone beat at 0x020008 removes a record that arrived after an earlier beat found the queue
+       empty.
+     - lesser
+     - Software reads both beats in one burst.
+     - not covered
+   * - After ``ORBIT_NUMBER`` wraps at 2^32 (about 4.4 days) the calibration turn follows the count
+       since the lock until the next REGS swap reloads it from the wrapped number.
+     - lesser
+     - None yet; listed in the known issues.
+     - not covered
