@@ -131,6 +131,12 @@ after it. ``gctp_regs`` starts no table access while ``host_hold`` is high.
    * - ``gctp_prescaler``
      - 0x34000 to 0x36FFF, 0x00600 to 0x007FF
 
+The stand-alone build has a second bus of the same kind, ``sa_host_*``, with one valid bit for
+``gctp_slave_if`` (the registers 0x00C00 to 0x00CFF, served on the table path, so they wait out the
+hold window and ignore ``WSTRB``) and one for ``gctp_pattern_gen`` (0x50000 to 0x5FFFF). The register
+block decodes them only when its ``SA_HOSTS`` parameter is set; in the central build they are
+unmapped.
+
 A unit answers ``host_err`` for an address in its range that the build does not have (an item or
 term beyond the parameters, a crossing beyond the orbit) and for a write to ``ITEM_CUT``.
 

@@ -167,7 +167,8 @@ Counting and periphery rules
      - serious
      - ``MON_STATUS.closed_ready`` is cleared in the cycle the record is queued and set again when
        the drain ends.
-     - not covered by a test yet
+     - ``top_count_flush`` (closed-set, record and ``MON_STATUS`` reads across two boundaries;
+       the model flags an OKAY closed-set beat between a boundary and the end of its drain)
    * - A boundary decided while the drain of the previous closed set still ran would reuse a set
        before all its counts were in the RAM.
      - serious
