@@ -107,6 +107,7 @@ Measured on this release with the make target named in each row.
 | isolation: a masked busy never vetoes, a calibration grant sets only its own partition's input | proved | unbounded proofs pass | `make formal` |
 | veto proof: no L1A inside dead-time or beyond a bucket | proved | bounded proof at 120 cycles | `make formal` |
 | synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +8.1 ps by the synthesis estimate (+4 ps by its layout estimate), 2,130,752 cells, 290 RAM macros | `make synth` |
+| mutants of the units in `dv/mutants/units_ready.list` | every one killed, proved equivalent or waived (at most two) | 25 killed, 8 proved equivalent, 1 waived (m031, a counter-engine add enable whose extra loads reach no write) | `make mutants` |
 | unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps, readout builder +305.8 ps, calibration arbiter +191 ps, monitors +382 ps | `make synth-gctp_counters` and likewise |
 
 ## Known issues
@@ -118,6 +119,8 @@ Measured on this release with the make target named in each row.
   run by hand, no make target yet).
 - `make pnr` and `make coverage` do not exist yet. The synthesis figures are estimates without
   layout, and the central build meets 2.5 ns by only a few picoseconds.
+- Mutant m031 (counter engine) survives its test and is waived with the reason in
+  `dv/mutants/waivers.list`; no equivalence proof was run for it.
 - The mutant rows of the histogrammer, monitoring port, calibration arbiter, monitors and readout
   builder (m034 to m042) are drawn but not run: the tests that catch them are top-level tests of
   several minutes each, which would take the mutant run past its time budget. Only the counter
