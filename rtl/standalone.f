@@ -1,5 +1,4 @@
 +incdir+rtl
-rtl/common/gctp_axi_reject.v
 rtl/common/gctp_ram_sp.v
 rtl/common/gctp_sync.v
 rtl/core/gctp_aligner.v
