@@ -17,6 +17,8 @@ set input_min 50
 set output_max [expr {$clk_period / 5}]
 set output_min -50
 
+# In the stand-alone build the upstream timing word (s_tw_in_valid, s_tw_in_data) arrives on clk and
+# busy_out leaves a flop on clk, so these budgets cover them too.
 set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $input_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock clk [all_outputs]

@@ -94,30 +94,42 @@ module gctp_cal_arbiter #(
   // The orbit number modulo the shadow modulus is worked out serially from the boundary decision
   // on, two bits a cycle, and is ready long before the first event of the block is prepared. No
   // re-lock can move the orbit number while the boundary is decided.
+  // Each step compares the shifted remainder with one, two and three moduli side by side, so only
+  // one subtraction lies between the remainder flops. Two subtractions in series missed the clock
+  // in the stand-alone build.
   reg decided_seen_reg;
   reg [DIV_COUNT_W-1:0] div_left_reg;
   reg [DIVIDEND_W-1:0] div_dividend_reg;
   reg [15:0] div_divisor_reg;
+  reg [17:0] div_triple_reg;
   reg [15:0] div_rem_reg;
 
   wire div_start = blk_decided && !decided_seen_reg;
   wire div_busy = (div_left_reg != {DIV_COUNT_W{1'b0}});
+  wire [15:0] div_divisor_start = effective_modulus(cfg_cal_modulus);
+  wire [17:0] div_triple_start = {2'b00, div_divisor_start} + {1'b0, div_divisor_start, 1'b0};
 
-  function [15:0] div_step;
-    input [15:0] remainder;
-    input bit_in;
-    input [15:0] divisor;
-    reg [16:0] shifted;
-    begin
-      shifted  = {remainder, bit_in};
-      div_step = (shifted >= {1'b0, divisor}) ? shifted[15:0] - divisor : shifted[15:0];
+  // The remainder stays below the modulus, so the shifted remainder fits 18 bits.
+  wire [17:0] div_shifted = {div_rem_reg, div_dividend_reg[DIVIDEND_W-1-:2]};
+  // A difference that is kept is below the modulus, so only its sign and low 16 bits are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [18:0] div_trial_one = {1'b0, div_shifted} - {3'b000, div_divisor_reg};
+  wire [18:0] div_trial_two = {1'b0, div_shifted} - {2'b00, div_divisor_reg, 1'b0};
+  wire [18:0] div_trial_three = {1'b0, div_shifted} - {1'b0, div_triple_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [15:0] div_rem_next;
+
+  always @(*) begin
+    if (!div_trial_three[18]) begin
+      div_rem_next = div_trial_three[15:0];
+    end else if (!div_trial_two[18]) begin
+      div_rem_next = div_trial_two[15:0];
+    end else if (!div_trial_one[18]) begin
+      div_rem_next = div_trial_one[15:0];
+    end else begin
+      div_rem_next = div_shifted[15:0];
     end
-  endfunction
-
-  wire [15:0] div_rem_half = div_step(div_rem_reg, div_dividend_reg[DIVIDEND_W-1], div_divisor_reg);
-  wire [15:0] div_rem_next = div_step(
-      div_rem_half, div_dividend_reg[DIVIDEND_W-2], div_divisor_reg
-  );
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -125,13 +137,15 @@ module gctp_cal_arbiter #(
       div_left_reg     <= {DIV_COUNT_W{1'b0}};
       div_dividend_reg <= {DIVIDEND_W{1'b0}};
       div_divisor_reg  <= 16'd1;
+      div_triple_reg   <= 18'd3;
       div_rem_reg      <= 16'd0;
     end else begin
       decided_seen_reg <= blk_decided;
       if (div_start) begin
         div_left_reg     <= DIV_STEPS[DIV_COUNT_W-1:0];
         div_dividend_reg <= orbit_number;
-        div_divisor_reg  <= effective_modulus(cfg_cal_modulus);
+        div_divisor_reg  <= div_divisor_start;
+        div_triple_reg   <= div_triple_start;
         div_rem_reg      <= 16'd0;
       end else if (div_busy) begin
         div_left_reg     <= div_left_reg - 1'b1;

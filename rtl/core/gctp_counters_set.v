@@ -87,14 +87,25 @@ module gctp_counters_set #(
   end
 
   // BANKS
+  // The sum is the front byte added to the low byte, with the carry choosing between the upper
+  // bits and their increment. The increment is formed when the word is captured, because a full
+  // 48-bit add after the first-pass select missed the clock in the stand-alone build.
+  localparam integer HIGH_W = WORD_W - FRONT_W;
+
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire [ WORD_W-1:0] ram_rdata;
       reg  [ WORD_W-1:0] read_reg;
+      reg  [ HIGH_W-1:0] read_high_inc_reg;
       reg  [ WORD_W-1:0] sum_reg;
       wire [FRONT_W-1:0] snap_byte = snap_reg[FRONT_W*(4*rmw_row+bank)+:FRONT_W];
-      wire [ WORD_W-1:0] base = rmw_first ? {WORD_W{1'b0}} : read_reg;
+      wire [FRONT_W-1:0] base_low = rmw_first ? {FRONT_W{1'b0}} : read_reg[FRONT_W-1:0];
+      wire [  FRONT_W:0] sum_low = {1'b0, base_low} + {1'b0, snap_byte};
+      wire [ HIGH_W-1:0] sum_high;
+
+      assign sum_high = rmw_first ? {HIGH_W{1'b0}} :
+          sum_low[FRONT_W] ? read_high_inc_reg : read_reg[WORD_W-1:FRONT_W];
 
       gctp_ram_sp #(
           .DEPTH (DEPTH),
@@ -113,13 +124,15 @@ module gctp_counters_set #(
       always @(posedge clk) begin
         if (!rst_n) begin
           read_reg <= {WORD_W{1'b0}};
-          sum_reg  <= {WORD_W{1'b0}};
+          read_high_inc_reg <= {{(HIGH_W - 1) {1'b0}}, 1'b1};
+          sum_reg <= {WORD_W{1'b0}};
         end else begin
           if (rmw_capture) begin
             read_reg <= ram_rdata;
+            read_high_inc_reg <= ram_rdata[WORD_W-1:FRONT_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
           end
           if (rmw_add) begin
-            sum_reg <= base + {{(WORD_W - FRONT_W) {1'b0}}, snap_byte};
+            sum_reg <= {sum_high, sum_low[FRONT_W-1:0]};
           end
         end
       end

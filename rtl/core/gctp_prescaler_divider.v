@@ -17,7 +17,7 @@ module gctp_prescaler_divider (
   localparam integer STEPS = 26;  // quotient bits 25 to 0, bit 25 drops out of the register
   localparam integer CYCLES = STEPS / 2;
   localparam integer COUNT_W = 4;
-  localparam integer TRIAL_W = 33;
+  localparam integer TRIAL_W = 35;
 
   // The dividend bits above bit 25 leave 2^6 behind, and every prescale of at least 256 exceeds
   // it, so the quotient bits above bit 25 are zero and the loop starts from there.
@@ -25,22 +25,21 @@ module gctp_prescaler_divider (
 
   localparam [24:0] CUT_ALL = 25'h1000000;  // accepts every 24-bit number
 
-  // Two subtractions in series must fit one cycle, so the borrow uses a parallel-prefix chain
-  // rather than a ripple chain. Returns {no borrow, difference}.
-  function automatic [TRIAL_W:0] subtract(input [TRIAL_W-1:0] minuend,
-                                          input [TRIAL_W-1:0] subtrahend);
+  // Synthesis builds a plain adder as a ripple chain where its estimate shows slack, which leaves
+  // this loop with little margin, so the sums here use a parallel-prefix carry. Returns
+  // {carry out, sum}.
+  function automatic [TRIAL_W:0] add(input [TRIAL_W-1:0] left, input [TRIAL_W-1:0] right,
+                                     input carry_in);
     reg [TRIAL_W-1:0] generate_bits;
     reg [TRIAL_W-1:0] propagate_bits;
     reg [TRIAL_W-1:0] half_sum;
-    reg [TRIAL_W:0] carry;
     integer distance;
     integer index;
     begin
-      half_sum = minuend ^ ~subtrahend;
-      generate_bits = minuend & ~subtrahend;
+      half_sum = left ^ right;
+      generate_bits = left & right;
       propagate_bits = half_sum;
-      // carry in of one
-      generate_bits[0] = generate_bits[0] | propagate_bits[0];
+      generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
       for (distance = 1; distance < TRIAL_W; distance = distance * 2) begin
         for (index = TRIAL_W - 1; index >= distance; index = index - 1) begin
           generate_bits[index] = generate_bits[index] |
@@ -48,8 +47,7 @@ module gctp_prescaler_divider (
           propagate_bits[index] = propagate_bits[index] & propagate_bits[index-distance];
         end
       end
-      carry = {generate_bits, 1'b1};
-      subtract = {carry[TRIAL_W], half_sum ^ carry[TRIAL_W-1:0]};
+      add = {generate_bits[TRIAL_W-1], half_sum ^ {generate_bits[TRIAL_W-2:0], carry_in}};
     end
   endfunction
 
@@ -57,30 +55,51 @@ module gctp_prescaler_divider (
   reg done_reg;
   reg [COUNT_W-1:0] count_reg;
   reg [31:0] divisor_reg;
+  reg [33:0] divisor_triple_reg;
   reg [31:0] remainder_reg;
   reg [GCTP_CUT_W-1:0] quotient_reg;
+  reg zero_reg;
+  reg small_reg;
 
   // TWO QUOTIENT BITS A CYCLE
-  // A remainder stays below the divisor, so the shifted remainder fits 33 bits and what is
-  // left after a step fits 32.
-  wire [TRIAL_W-1:0] shifted_high;
-  wire [TRIAL_W-1:0] shifted_low;
-  wire [TRIAL_W:0] trial_high;
-  wire [TRIAL_W:0] trial_low;
-  wire fits_high;
-  wire fits_low;
-  wire [31:0] remainder_mid;
-  wire [31:0] remainder_next;
+  // The remainder times four is compared with one, two and three divisors side by side, so only
+  // one subtraction lies between the remainder flops. The remainder stays below the divisor, so
+  // four times it fits 34 bits and what is left after a step fits 32.
+  wire [TRIAL_W-1:0] shifted;
+  wire [TRIAL_W:0] trial_one;
+  wire [TRIAL_W:0] trial_two;
+  wire [TRIAL_W:0] trial_three;
+  wire fits_one;
+  wire fits_two;
+  wire fits_three;
+  wire [1:0] digit;
+  reg [31:0] remainder_next;
 
-  assign shifted_high = {remainder_reg, 1'b0};
-  assign trial_high = subtract(shifted_high, {1'b0, divisor_reg});
-  assign fits_high = trial_high[TRIAL_W];
-  assign remainder_mid = fits_high ? trial_high[31:0] : shifted_high[31:0];
+  assign shifted = {1'b0, remainder_reg, 2'b00};
+  assign trial_one = add(shifted, ~{3'd0, divisor_reg}, 1'b1);
+  assign trial_two = add(shifted, ~{2'd0, divisor_reg, 1'b0}, 1'b1);
+  assign trial_three = add(shifted, ~{1'b0, divisor_triple_reg}, 1'b1);
+  assign fits_one = trial_one[TRIAL_W];
+  assign fits_two = trial_two[TRIAL_W];
+  assign fits_three = trial_three[TRIAL_W];
+  assign digit = {fits_two, fits_three || (fits_one && !fits_two)};
 
-  assign shifted_low = {remainder_mid, 1'b0};
-  assign trial_low = subtract(shifted_low, {1'b0, divisor_reg});
-  assign fits_low = trial_low[TRIAL_W];
-  assign remainder_next = fits_low ? trial_low[31:0] : shifted_low[31:0];
+  always @(*) begin
+    case (digit)
+      2'd3: remainder_next = trial_three[31:0];
+      2'd2: remainder_next = trial_two[31:0];
+      2'd1: remainder_next = trial_one[31:0];
+      default: remainder_next = shifted[31:0];
+    endcase
+  end
+
+  // Three times the divisor, one cycle ahead of the first step
+  // Three times a 32-bit prescale fits 34 bits, so the top of the sum is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRIAL_W:0] divisor_triple;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign divisor_triple = add({3'd0, prescale}, {2'd0, prescale, 1'b0}, 1'b0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -102,25 +121,23 @@ module gctp_prescaler_divider (
     end
   end
 
+  // The prescales below one are found at the start, so the cut leaves the divider from flops
+  // through one multiplexer to the cut tables of every lane.
   always @(posedge clk) begin
     if (start) begin
-      divisor_reg   <= prescale;
+      divisor_reg <= prescale;
+      divisor_triple_reg <= divisor_triple[33:0];
       remainder_reg <= REMAINDER_START;
-      quotient_reg  <= {GCTP_CUT_W{1'b0}};
+      quotient_reg <= {GCTP_CUT_W{1'b0}};
+      zero_reg <= prescale == 32'd0;
+      small_reg <= prescale[31:GCTP_PS_FRAC_W] == 24'd0;
     end else if (busy_reg) begin
       remainder_reg <= remainder_next;
-      quotient_reg  <= {quotient_reg[GCTP_CUT_W-3:0], fits_high, fits_low};
+      quotient_reg  <= {quotient_reg[GCTP_CUT_W-3:0], digit};
     end
   end
 
-  // PRESCALES BELOW ONE
-  wire divisor_zero;
-  wire divisor_small;
-
-  assign divisor_zero = divisor_reg == 32'd0;
-  assign divisor_small = divisor_reg[31:GCTP_PS_FRAC_W] == 24'd0;
-
   assign done = done_reg;
-  assign cut = divisor_zero ? 25'd0 : divisor_small ? CUT_ALL : quotient_reg;
+  assign cut  = zero_reg ? 25'd0 : small_reg ? CUT_ALL : quotient_reg;
 
 endmodule
