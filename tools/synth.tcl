@@ -78,18 +78,32 @@ write_netlist [file join $out_dir netlist.v]
 # REPORTS
 report_results > [file join $out_dir results.txt]
 report_checks -path_count 10 > [file join $out_dir paths.txt]
+# every endpoint within 200 ps of the clock, one line each
+report_checks -path_count 5000 -slack_max 200 -format end > [file join $out_dir endpoints.txt]
 report_cell_usage > [file join $out_dir cells.txt]
+
+set slack [worst_slack]
+set cell_count [llength [get_cells *]]
+set macro_count [llength [get_cells -filter is_macro==true *]]
 
 set summary [file join $out_dir summary.txt]
 set channel [open $summary w]
 puts $channel "top $top"
-puts $channel "wns_ps [format %.1f [expr {min(0.0, [worst_slack])}]]"
+puts $channel "wns_ps [format %.1f [expr {min(0.0, $slack)}]]"
 puts $channel "tns_ps [format %.1f [total_negative_slack]]"
-puts $channel "worst_slack_ps [format %.1f [worst_slack]]"
-puts $channel "cells [llength [get_cells *]]"
-puts $channel "macros [llength [get_cells -filter is_macro==true *]]"
+puts $channel "worst_slack_ps [format %.1f $slack]"
+puts $channel "cells $cell_count"
+puts $channel "macros $macro_count"
 close $channel
 
 set channel [open $summary]
 puts -nonewline [read $channel]
 close $channel
+
+# One line for the README: the top, any parameter overrides, and the three figures.
+set name $top
+if {[llength $parameters] > 0} {
+  append name " ([join $parameters {, }])"
+}
+puts [format "synthesis %s: worst setup slack %.1f ps, %d cells, %d macros" $name $slack \
+  $cell_count $macro_count]

@@ -26,24 +26,47 @@ elab:
 	exit $$status
 
 # SYNTHESIS
-# Slow corner at the core clock. PARAMS="NAME=VALUE ..." overrides parameters of the top.
-# An SDC line that synthesis cannot apply is only a warning there (SDC-002), so it fails here.
+# Slow corner at the core clock. PARAMS="NAME=VALUE ..." overrides parameters of the top, and
+# SYNTH_DIR moves the results out of build/synth.
+# Synthesis only warns of an SDC line that it cannot apply (SDC-002) and of flops that no clock
+# reaches (SDC-003), and relaxes the whole clock when one path misses it by far (FLOW-042). All
+# three fail here, as does negative slack.
 SYNTH_THREADS ?= $(JOBS)
+SYNTH_DIR ?= build/synth
+
+# A unit is read from the central file list unless only the stand-alone one has it.
+synth_list = $(if $(shell grep -l '/$(1)\.v$$' rtl/central.f),rtl/central.f,rtl/standalone.f)
 
 define run_synth
-	@mkdir -p build/synth/$(1)
+	@mkdir -p $(SYNTH_DIR)/$(1)
 	@set -o pipefail; \
-	gatesyn tools/synth.tcl $(1) rtl/central.f $(2) build/synth/$(1) $(SYNTH_THREADS) $(PARAMS) \
-	  2>&1 | tee build/synth/$(1)/log.txt
-	@if grep -E 'SDC-002|^Error' build/synth/$(1)/log.txt; then \
-	  echo "FAIL synth $(1) (see build/synth/$(1)/log.txt)"; \
+	gatesyn tools/synth.tcl $(1) $(2) $(3) $(SYNTH_DIR)/$(1) $(SYNTH_THREADS) $(PARAMS) \
+	  2>&1 | tee $(SYNTH_DIR)/$(1)/log.txt
+	@if grep -E 'SDC-00[23]|FLOW-042|^Error' $(SYNTH_DIR)/$(1)/log.txt; then \
+	  echo "FAIL synth $(1) (see $(SYNTH_DIR)/$(1)/log.txt)"; \
+	  exit 1; \
+	fi
+	@if ! grep -Eq '^synthesis $(1)( |:).*worst setup slack' $(SYNTH_DIR)/$(1)/log.txt; then \
+	  echo "FAIL synth $(1): no summary line (see $(SYNTH_DIR)/$(1)/log.txt)"; \
+	  exit 1; \
+	fi
+	@if grep -Eq '^synthesis $(1)( |:).*worst setup slack -' $(SYNTH_DIR)/$(1)/log.txt; then \
+	  echo "FAIL synth $(1): negative setup slack (see $(SYNTH_DIR)/$(1)/paths.txt)"; \
 	  exit 1; \
 	fi
 endef
 
-.PHONY: synth
+# The two builds run one after the other, because the central one alone needs about 7 GB.
+.PHONY: synth synth-central synth-standalone
 synth:
-	$(call run_synth,gctp_central,syn/gctp.sdc)
+	$(call run_synth,gctp_standalone,rtl/standalone.f,syn/gctp.sdc)
+	$(call run_synth,gctp_central,rtl/central.f,syn/gctp.sdc)
+
+synth-central:
+	$(call run_synth,gctp_central,rtl/central.f,syn/gctp.sdc)
+
+synth-standalone:
+	$(call run_synth,gctp_standalone,rtl/standalone.f,syn/gctp.sdc)
 
 synth-%:
-	$(call run_synth,$*,syn/unit.sdc)
+	$(call run_synth,$*,$(call synth_list,$*),syn/unit.sdc)
