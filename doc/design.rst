@@ -229,6 +229,9 @@ complete closed set is idle, so its reads are served in any cycle.
   through a boundary. A first pass writes instead of adding, and an open-set row it has not written
   reads zero. The longest wait of a front counter is the first pass of a new set, 226 crossings.
 - A closed-set read is answered 3 cycles after the request, an open-set read 3 to 11 cycles after.
+- An open-set read issued in phase 8 of the crossing that ends with the change-over is answered
+  zero, which is the value of every counter of the new open set when the answer arrives. So no
+  answer carries the old open set across the change-over.
 
 Histogrammer
 ------------
@@ -273,6 +276,14 @@ set-up cycles to find its bin and column (a multiply by a constant, no divider).
 held unready from ``ev_block_closed`` until the counter engine has changed over, because the record
 of the closing block is queued three crossings before the change-over. Sequential closed-set reads
 run at 1.25 cycles per counter beat and 1.02 cycles per histogram beat.
+
+Held open-set groups are dropped in the cycle the counter engine changes over, seen as the fall of
+``cnt_closed_ready`` while a boundary is pending, and no open-set group is prefetched from
+``ev_block_closed`` until then. Before the first drain after a reset that fall cannot be seen, so
+from the boundary to the end of that drain an open-set group serves only the cycle of its answer,
+and open-set prefetch stays off until the drain has ended. A read address is accepted only when no
+counter request is outstanding, so the first beat of a burst never waits behind a request of the
+burst before it.
 
 Calibration arbiter
 -------------------

@@ -402,6 +402,22 @@ module gctp_counters_chk #(
   a_event_sets_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ev_closed_ready |-> cnt_closed_ready);
 
+  // An open-set read answered after a changeover that it was issued before must not carry the
+  // old open set; the new one reads zero everywhere then.
+  logic [1:0] changeover_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) changeover_recent <= 2'b00;
+    else changeover_recent <= {changeover_recent[0], changeover};
+  end
+
+  a_open_read_across_changeover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_rd_ack && cnt_rd_open && |changeover_recent |-> cnt_rd_data == '0);
+  c_open_read_across_changeover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cnt_rd_ack && cnt_rd_open && changeover_recent[0]);
+
   // NO UNKNOWN OUTPUTS
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -31,7 +31,14 @@ module gctp_mon_axi_chk #(
     input logic hist_rd_valid,
     input logic [11:0] hist_rd_bin,
     input logic hist_rd_ack,
-    input logic [31:0] st_mon_status
+    input logic [31:0] st_mon_status,
+
+    // INTERNALS
+    input logic walk_reg,
+    input logic need_counter,
+    input logic counter_open,
+    input logic group_found,
+    input logic [9:0] group
 );
 
   localparam logic [1:0] SLVERR = 2'b10;
@@ -144,6 +151,13 @@ module gctp_mon_axi_chk #(
   a_cnt_group :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_rd_valid |-> cnt_rd_group < GROUPS);
 
+  // An open-set beat that finds no group waits for its own request only, never behind another
+  // request that takes the next read slot.
+  a_open_demand_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_reg && need_counter && counter_open && !group_found && cnt_rd_valid |->
+      cnt_rd_open && cnt_rd_group == group);
+
   // HISTOGRAMMER REQUESTS
   a_hist_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,5 +220,10 @@ bind gctp_mon_axi gctp_mon_axi_chk #(
     .hist_rd_valid(hist_rd_valid),
     .hist_rd_bin(hist_rd_bin),
     .hist_rd_ack(hist_rd_ack),
-    .st_mon_status(st_mon_status)
+    .st_mon_status(st_mon_status),
+    .walk_reg(walk_reg),
+    .need_counter(need_counter),
+    .counter_open(counter_open),
+    .group_found(group_found),
+    .group(group)
 );

@@ -453,6 +453,9 @@ module gctp_counters #(
   // free bank cycle: phases 7 and 8 for the open set, any cycle for a closed set, which is idle
   // once complete. A closed set that is not complete, an absent counter and an open-set row that
   // the first pass has not written answer zero without a RAM access.
+  // An open-set read in flight at a changeover (read in phase 8, answered in phase 0) answers
+  // zero, the value of every counter of the new open set when the answer arrives. Otherwise the
+  // port could serve a count of the closing block after its set has stopped being the open one.
   reg [ADDR_W-1:0] group_row;
   reg [3:0] group_mask;
   reg [9:0] group_offset;
@@ -520,6 +523,7 @@ module gctp_counters #(
   wire rd_slot = phase_locked && read_phase;
   wire rd_issue = rd_wait_reg && (!rd_open_reg || !running_reg || rd_slot);
   wire rd_set = rd_open_reg ? open_set : !open_set;
+  wire rd_turn = rd_open_reg && changeover;
 
   // rows written by the first pass so far: whole windows since its start, and in the current
   // window rows 0 to 2, which are written before the read phases
@@ -529,7 +533,8 @@ module gctp_counters #(
       (rd_window >= pass_start_reg) || (rd_window < window_reg);
   wire rd_in_window = running_reg && (rd_window == window_reg) && (rd_row_reg[1:0] != 2'd3);
   wire rd_visited = !pass_active || rd_in_done || rd_in_window;
-  wire rd_zero = (rd_mask_reg == 4'b0000) || (rd_open_reg ? !rd_visited : !closed_ready_reg);
+  wire rd_zero = (rd_mask_reg == 4'b0000) || rd_turn ||
+      (rd_open_reg ? !rd_visited : !closed_ready_reg);
   wire rd_access = rd_issue && !rd_zero;
 
   always @(posedge clk) begin
@@ -637,8 +642,8 @@ module gctp_counters #(
 
   always @(*) begin
     for (j = 0; j < 4; j = j + 1) begin
-      resp_data[WORD_W*j+:WORD_W] = (resp_zero_reg || !resp_mask_reg[j]) ? {WORD_W{1'b0}} :
-          resp_rdata[WORD_W*j+:WORD_W];
+      resp_data[WORD_W*j+:WORD_W] = (resp_zero_reg || rd_turn || !resp_mask_reg[j]) ?
+          {WORD_W{1'b0}} : resp_rdata[WORD_W*j+:WORD_W];
     end
   end
 

@@ -92,11 +92,6 @@ module gctp_mon_axi #(
   // y = 85x and then (257y + x) >> 16.
   localparam integer THIRD_SHIFT = 16;
 
-  // Open-set groups are kept from one beat to the next only outside this many cycles after a
-  // boundary, so a group read before the counter engine changes over in crossing 3 of the new
-  // block never serves a beat after it.
-  localparam [5:0] OPEN_HOLD_OFF = 6'd50;
-
   localparam integer HIST_DATA_W = 48 * 32;
 
   // WRITE CHANNELS
@@ -180,16 +175,33 @@ module gctp_mon_axi #(
 
   assign st_mon_status = {25'd0, record_lost, records_queued, closed_ready};
 
-  reg [5:0] open_hold_off_reg;
-  wire open_unstable = open_hold_off_reg != 6'd0;
+  // OPEN-SET CHANGEOVER
+  // Held open-set groups are dropped in the cycle the counter engine changes over, which shows
+  // as the fall of cnt_closed_ready while a boundary is pending. No open-set group is prefetched
+  // from the boundary to the changeover, so the demand after the drop never waits behind a
+  // prefetch. Before the first drain after a reset that fall cannot be seen. From the boundary
+  // to the end of that drain an open-set group then serves only the cycle of its answer, and no
+  // open-set group is prefetched before it.
+  reg  drained_reg;  // a drain has ended since reset
+  reg  blind_reg;  // the changeover of the pending boundary cannot be seen
+
+  wire open_turn = changeover_pending_reg && drained_reg && !cnt_closed_ready;
+  wire open_drop = open_turn || blind_reg;
+  wire open_prefetch = drained_reg && !changeover_pending_reg && !ev_block_closed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_hold_off_reg <= 6'd0;
-    end else if (ev_block_closed) begin
-      open_hold_off_reg <= OPEN_HOLD_OFF;
-    end else if (open_unstable) begin
-      open_hold_off_reg <= open_hold_off_reg - 6'd1;
+      drained_reg <= 1'b0;
+      blind_reg   <= 1'b0;
+    end else begin
+      if (cnt_closed_ready) begin
+        drained_reg <= 1'b1;
+      end
+      if (ev_block_closed && !drained_reg) begin
+        blind_reg <= 1'b1;
+      end else if (cnt_closed_ready) begin
+        blind_reg <= 1'b0;
+      end
     end
   end
 
@@ -213,8 +225,6 @@ module gctp_mon_axi #(
   wire queue_space;
   wire beat_push;
   wire last_taken;
-
-  assign s_axi_arready = rst_n && !burst_reg;
 
   // start offset in the histogram views
   wire [3:0] region = word_reg[20:17];
@@ -334,16 +344,22 @@ module gctp_mon_axi #(
   reg cnt_req_slot_reg;
   reg cnt_req_stale_reg;
 
+  // A new burst waits for the request of the last one, which may still be out after its beats
+  // turned to errors, so that the first open-set beat never waits behind it.
+  assign s_axi_arready = rst_n && !burst_reg && !cnt_req_reg;
+
+  wire [1:0] group_held;
   wire [1:0] group_hit;
   wire [1:0] group_next_hit;
   wire [9:0] group_next = group + 10'd1;
   genvar slot;
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_group_tag
-      assign group_hit[slot] = group_valid_reg[slot] && (group_open_reg[slot] == counter_open) &&
-          (group_index_reg[10*slot+:10] == group);
-      assign group_next_hit[slot] = group_valid_reg[slot] &&
-          (group_open_reg[slot] == counter_open) && (group_index_reg[10*slot+:10] == group_next);
+      assign group_held[slot] = group_valid_reg[slot] && (group_open_reg[slot] == counter_open) &&
+          !(group_open_reg[slot] && open_drop);
+      assign group_hit[slot] = group_held[slot] && (group_index_reg[10*slot+:10] == group);
+      assign group_next_hit[slot] = group_held[slot] &&
+          (group_index_reg[10*slot+:10] == group_next);
     end
   endgenerate
 
@@ -359,7 +375,7 @@ module gctp_mon_axi #(
   wire [1:0] group_lanes_left = 2'd3 - group_lane;
   wire burst_reaches_next = left_reg > {6'd0, group_lanes_left};
   wire group_prefetch = walk_reg && need_counter && group_found && (group != GROUP_LAST) &&
-      burst_reaches_next && !(|group_next_hit) && !(counter_open && open_unstable);
+      burst_reaches_next && !(|group_next_hit) && (open_prefetch || !counter_open);
   wire cnt_issue = !cnt_req_reg && (group_demand || group_prefetch);
   wire [191:0] group_data = group_arrives ? cnt_rd_data :
       group_slot ? group_data_reg[383:192] : group_data_reg[191:0];
@@ -392,10 +408,11 @@ module gctp_mon_axi #(
 
       for (index = 0; index < 2; index = index + 1) begin
         if (cnt_rd_ack && cnt_req_reg && (cnt_req_slot_reg == index[0])) begin
-          group_valid_reg[index] <= !cnt_req_stale_reg && !cnt_lost;
+          group_valid_reg[index] <= !cnt_req_stale_reg && !cnt_lost &&
+              !(cnt_req_open_reg && blind_reg);
           group_open_reg[index] <= cnt_req_open_reg;
           group_index_reg[10*index+:10] <= cnt_req_group_reg;
-        end else if (group_open_reg[index] ? open_unstable : !closed_ready) begin
+        end else if (group_open_reg[index] ? open_drop : !closed_ready) begin
           group_valid_reg[index] <= 1'b0;
         end
       end
