@@ -1,6 +1,7 @@
 # SIMULATOR
-# The test scripts set files, seed and plusargs for each run.
-SIM_RUN = poppy sim -f "$$files" --top tb --seed "$$seed" $$plusargs
+# The test scripts set files, seed and plusargs for each run, and the test runner a compile cache
+# of its own for each worker (cache), which the other scripts leave unset.
+SIM_RUN = poppy sim -f "$$files" --top tb --seed "$$seed" $${cache:+--cache "$$cache"} $$plusargs
 SIM_BUILD = poppy sim -f "$$files" --top tb --lint-only
 export SIM_RUN SIM_BUILD
 
