@@ -8,7 +8,7 @@ import numpy as np
 
 import gctp_periphery
 import regmap as rm
-from regmap import ORBIT, ITEMS, TERMS, PARTS, IN_PORTS, TW_PORTS, LANES
+from regmap import ORBIT
 
 PHASES = 10
 LATENCY = 8
@@ -21,6 +21,8 @@ TABLE_SLACK = 6  # cycles allowed on top of two crossings for a table access
 ACCESS_LIMIT = 2 * PHASES + TABLE_SLACK
 REG_WRITE_START = 3  # a register write takes effect three cycles after it starts
 STATUS_LAG = 3  # crossings from an event to the latest cycle its STATUS bit may be set
+LOCK_PHASE = 2  # phase of crossing n + 2 from which the upstream lock follows the word of n
+MODE_PHASE = 2  # phase of crossing c from which the mode of c is in force
 ALIGN_LEAD = 2  # crossings before the event its aligner error may already be flagged
 IRQ_LAG = 3  # cycles from a STATUS or IRQ_MASK change to irq
 RESET_SETTLE = 5
@@ -41,7 +43,7 @@ UNKNOWN = 2
 CHUNK = 2048
 
 # COUNTERS AND MONITORING PORT
-COUNTERS = 3504 + 16 * PARTS
+COUNTERS = 3568
 CHANNELS = rm.HIST_CHANNELS
 DRAIN_START = 3  # crossings from the first event of a block to the changeover of the sets
 DRAIN_LIMIT = 240  # crossings from the changeover to the end of the drain, at most
@@ -180,11 +182,39 @@ class Stimulus:
         self.mon_writes = []
         self.mon_aborts = []
         self.factors = []  # correction factors software computed from what it read
+        self.upstream = []  # upstream timing word changes: cycle, valid, data
+        self.busy_out = []  # busy_out changes: cycle, level (None for x)
         self.bad_lines = []
+        self.build = rm.CENTRAL
+        self.build_error = None
+
+
+def read_build(stim_path):
+    """The build named by line 1 of the stimulus log; central when there is no BUILD line."""
+    with open(stim_path) as f:
+        fields = f.readline().split()
+    if fields[:1] != ["BUILD"]:
+        return rm.CENTRAL, None
+    if len(fields) == 2 and fields[1] in rm.BUILDS:
+        return rm.BUILDS[fields[1]], None
+    return None, "unknown build line: %s" % " ".join(fields)
+
+
+def hex_field(text, bits, digits=None):
+    """A hex field that must fit the build's width (and have exactly `digits` digits if given)."""
+    if digits is not None and len(text) != digits:
+        raise ValueError("width")
+    value = int(text, 16)
+    if value >> bits:
+        raise ValueError("width")
+    return value
 
 
 def parse_logs(stim_path, out_path):
     st = Stimulus()
+    build, st.build_error = read_build(stim_path)
+    st.build = build or rm.CENTRAL
+    ports = st.build.tw_ports
     with open(stim_path) as f:
         for number, line in enumerate(f, 1):
             fields = line.split()
@@ -192,17 +222,28 @@ def parse_logs(stim_path, out_path):
                 continue
             tag = fields[0]
             try:
+                if tag == "BUILD":
+                    if number != 1 or build is None:
+                        raise ValueError(tag)
+                    continue
                 if tag == "I":
-                    st.words.append((int(fields[1]), int(fields[2]), int(fields[3], 16),
-                                     int(fields[4], 16), int(fields[5])))
+                    port = int(fields[2])
+                    if not 0 <= port < st.build.in_ports:
+                        raise ValueError("port")
+                    st.words.append((int(fields[1]), port, hex_field(fields[3], 32),
+                                     hex_field(fields[4], 12), int(fields[5])))
                 elif tag == "S":
                     st.strobes.append(int(fields[1]))
                 elif tag == "O":
                     st.orbits.append(int(fields[1]))
                 elif tag == "B":
-                    st.busy.append((int(fields[1]), int(fields[2], 16)))
+                    st.busy.append((int(fields[1]), hex_field(fields[2], ports)))
                 elif tag == "C":
-                    st.cal.append((int(fields[1]), int(fields[2], 16)))
+                    st.cal.append((int(fields[1]), hex_field(fields[2], 3 * ports)))
+                elif tag == "U":
+                    if not st.build.standalone or fields[2] not in ("0", "1"):
+                        raise ValueError(tag)
+                    st.upstream.append((int(fields[1]), int(fields[2]), hex_field(fields[3], 16)))
                 elif tag == "WR":
                     st.writes.append(dict(issue=int(fields[1]), time=int(fields[2]),
                                           addr=int(fields[3], 16), data=int(fields[4], 16),
@@ -226,6 +267,7 @@ def parse_logs(stim_path, out_path):
                 else:
                     raise ValueError(tag)
                 if tag not in ("MARK",) and len(fields) > {"I": 6, "S": 2, "O": 2, "B": 3, "C": 3,
+                                                           "U": 4,
                                                            "WR": 7, "RD": 6, "RST": 3, "REFRST": 3,
                                                            "ABORT": 4, "END": 2}[tag]:
                     raise ValueError("extra fields")
@@ -238,7 +280,7 @@ def parse_logs(stim_path, out_path):
                 continue
             try:
                 if fields[0] == "TW" and len(fields) == 3:
-                    st.tw.append((int(fields[1]), int(fields[2], 16)))
+                    st.tw.append((int(fields[1]), hex_field(fields[2], 16 * ports, 4 * ports)))
                 elif fields[0] == "TWX" and len(fields) == 2:
                     st.twx.append(int(fields[1]))
                 elif fields[0] == "R" and len(fields) == 4:
@@ -265,6 +307,10 @@ def parse_logs(stim_path, out_path):
                     st.factors.append(dict(time=int(fields[1]), block=int(fields[2]),
                                            item=int(fields[3]), items=float(fields[4]),
                                            bunches=float(fields[5])))
+                elif fields[0] == "BO" and len(fields) == 3 and st.build.standalone \
+                        and fields[2].lower() in ("0", "1", "x"):
+                    st.busy_out.append((int(fields[1]),
+                                        None if fields[2].lower() == "x" else int(fields[2])))
                 elif fields[0] == "Q" and len(fields) == 3:
                     st.irq.append((int(fields[1]),
                                    None if fields[2].lower() == "x" else int(fields[2])))
@@ -313,7 +359,8 @@ def level_at(changes_cycles, changes_values, edges):
 
 # CONFIGURATION OF ONE BLOCK
 class BlockConfig:
-    def __init__(self, number, start, first_orbit, regs_active, tables, swapped):
+    def __init__(self, build, number, start, first_orbit, regs_active, tables, swapped):
+        self.build = build
         self.number = number
         self.start = start
         self.first_orbit = first_orbit
@@ -322,20 +369,21 @@ class BlockConfig:
         self.swapped = swapped
 
     def reg(self, name, index=None):
-        return self.regs[rm.reg_addr(name, index)]
+        return self.regs[self.build.reg_addr(name, index)]
 
 
 TRIGGER_TABLES = ("TERM_SELECT", "TERM_TABLE", "ITEM_TERMS", "ITEM_ENABLE", "ITEM_BGMASK",
-                  "ITEM_OUTPUT", "ITEM_PRESCALE", "ITEM_PSMODE", "BUNCH_GROUP")
+                  "ITEM_OUTPUT", "ITEM_PRESCALE", "ITEM_PSMODE", "BUNCH_GROUP", "PATTERN")
 
 
 class Model:
     def __init__(self, st, verbose=False):
         self.st = st
+        self.b = st.build or rm.CENTRAL
         self.verbose = verbose
         self.errors = []
         self.notes = []
-        self.banks = rm.Banks()
+        self.banks = rm.Banks(self.b)
         self.cover = {}
         self.counters = []
         self.tw_offset = None
@@ -363,6 +411,9 @@ class Model:
     # TOP LEVEL
     def run(self):
         st = self.st
+        if st.build_error:
+            self.error(st.build_error)
+            return
         if st.bad_lines:
             for line in st.bad_lines:
                 self.error("unparsed line " + line)
@@ -385,7 +436,8 @@ class Model:
         self.host_pos = 0
         self.aborts = sorted(st.aborts)
         self.abort_pos = 0
-        self.regs = rm.RegFile()
+        self.regs = rm.RegFile(self.b)
+        self.bo_expected = []
         segments = split_segments(st)
         self.words_by_port = self._index_words()
         tw_used = np.zeros(len(self.tw), dtype=bool)
@@ -397,6 +449,8 @@ class Model:
             self.t0 = None
             self.run_segment(seg, tw_used)
         self._outside_until(st.end + 1)
+        if self.b.standalone:
+            self._check_busy_out()
         for n in np.nonzero(~tw_used)[0]:
             self.error("timing word at cycle %d outside any locked crossing (reset or unlocked)"
                        % self.tw[n][0])
@@ -421,9 +475,9 @@ class Model:
         words = np.array(self.st.words, dtype=dtype)
         words = words[np.argsort(words["cycle"], kind="stable")]
         by_port = []
-        for p in range(IN_PORTS):
+        for p in range(self.b.in_ports):
             by_port.append(words[words["port"] == p])
-        bad = (words["port"] < 0) | (words["port"] >= IN_PORTS)
+        bad = (words["port"] < 0) | (words["port"] >= self.b.in_ports)
         if bad.any():
             self.error("input word on nonexistent port %d" % words["port"][bad][0])
         return by_port
@@ -433,7 +487,7 @@ class Model:
             cycle, kind, addr = self.aborts[self.abort_pos]
             self.abort_pos += 1
             if kind == "W":
-                dec = rm.decode(addr)
+                dec = self.b.decode(addr)
                 if dec and dec[0] == "table":
                     self.banks.forget(dec[1], dec[2])
 
@@ -453,7 +507,10 @@ class Model:
         self._phase_errors(seg)
         self._capture(seg)
         self._samples(seg)
+        if self.b.standalone:
+            self._upstream_words(seg)
         self._timing_pass(seg)
+        self._upstream_pass()
         self._calibration_pass()
         self._trigger_path()
         self._veto_pass()
@@ -461,6 +518,8 @@ class Model:
         self._monitor_pass(seg)
         self.periphery.segment_done(seg)
         self._compare(seg, tw_used)
+        if self.b.standalone:
+            self._busy_out_segment(seg)
         self._status_timelines(seg)
         self._check_status_reads()
         self._check_irq(seg)
@@ -489,13 +548,13 @@ class Model:
     # INPUT CAPTURE
     def _capture(self, seg):
         K = self.K
-        self.cap_valid = np.zeros((IN_PORTS, K), dtype=bool)
-        self.cap_data = np.zeros((IN_PORTS, K), dtype=np.uint32)
-        self.cap_tag = np.zeros((IN_PORTS, K), dtype=np.uint32)
-        self.cap_par = np.zeros((IN_PORTS, K), dtype=np.uint32)
-        self.overrun_at = [[] for _ in range(IN_PORTS)]
-        self.overrun_cycles = [np.zeros(0, dtype=np.int64) for _ in range(IN_PORTS)]
-        for p in range(IN_PORTS):
+        self.cap_valid = np.zeros((self.b.in_ports, K), dtype=bool)
+        self.cap_data = np.zeros((self.b.in_ports, K), dtype=np.uint32)
+        self.cap_tag = np.zeros((self.b.in_ports, K), dtype=np.uint32)
+        self.cap_par = np.zeros((self.b.in_ports, K), dtype=np.uint32)
+        self.overrun_at = [[] for _ in range(self.b.in_ports)]
+        self.overrun_cycles = [np.zeros(0, dtype=np.int64) for _ in range(self.b.in_ports)]
+        for p in range(self.b.in_ports):
             words = self.words_by_port[p]
             if len(words) == 0:
                 continue
@@ -519,10 +578,10 @@ class Model:
         busy = level_at(self.busy_cycles, self.busy_values, edges)
         self.busy_sample = np.array(busy, dtype=np.uint64)
         cal = level_at(self.cal_cycles, self.cal_values, edges)
-        self.cal_sample = np.zeros((self.K, TW_PORTS), dtype=np.uint8)
+        self.cal_sample = np.zeros((self.K, self.b.tw_ports), dtype=np.uint8)
         for k, v in enumerate(cal):
             if v:
-                for r in range(TW_PORTS):
+                for r in range(self.b.tw_ports):
                     self.cal_sample[k, r] = (v >> (3 * r)) & 7
 
     # HOST ACCESSES
@@ -537,7 +596,7 @@ class Model:
 
     def _host_write(self, w, k):
         addr = w["addr"]
-        dec = rm.decode(addr)
+        dec = self.b.decode(addr)
         writable = dec is not None and not (dec[0] == "reg" and dec[1].kind == rm.RO) \
             and not (dec[0] == "table" and dec[1].readonly)
         expect = 0 if writable else 2
@@ -557,11 +616,13 @@ class Model:
         else:
             reg = dec[1]
             old, new, data = self.regs.write(reg, w["data"], w["strb"])
-            held = reg.kind == rm.SHADOW or reg.name in ("LB_ARM", "LB_CMD")
+            held = reg.kind == rm.SHADOW or reg.name in ("LB_ARM", "LB_CMD") or reg.table_path
             self._register_side_effects(reg, old, new, data, w)
+            if reg.table_path:
+                self._table_latency(w, "write")
         if held:
-            self.held_accesses.append((w["time"], w["issue"], "write 0x%05x" % addr,
-                                       dec[0] == "reg"))
+            register = dec[0] == "reg" and not dec[1].table_path
+            self.held_accesses.append((w["time"], w["issue"], "write 0x%05x" % addr, register))
 
     def _register_side_effects(self, reg, old, new, data, w):
         if reg.name == "BCR_CTRL" and data >> 17 & 1:
@@ -582,6 +643,14 @@ class Model:
             self.clears[reg.name].append((w["time"], data & reg.mask))
         elif reg.name == "IRQ_MASK":
             self.irq_mask_changes.append((w["time"], new))
+        elif reg.name == "SA_CTRL":
+            if self.lock is None:
+                self.regs.active[reg.addr] = new
+                self.mode_writes.append((w["time"], new & 1))
+        elif reg.name == "SA_STATUS":
+            self.sa_clears.append((w["time"], data & 0xF))
+        elif reg.name == "SA_BUSY_THRESH":
+            self.threshold_writes.append((w["time"], new))
         if reg.name in ("BCR_CTRL", "ECR_CTRL", "PART_ONDEMAND", "TIM_CTRL", "ECR_PERIOD"):
             self._near_phase_zero(w, reg.name)
 
@@ -599,7 +668,7 @@ class Model:
 
     def _host_read(self, r, k):
         addr = r["addr"]
-        dec = rm.decode(addr)
+        dec = self.b.decode(addr)
         self.bump("reads")
         if r["data"] is None:
             expect = self.banks.read(dec[1], dec[2]) if dec and dec[0] == "table" else 0
@@ -627,6 +696,12 @@ class Model:
                 self._check_read(r, expect, spec.name)
             return
         reg = dec[1]
+        if reg.table_path:
+            self.held_accesses.append((r["time"], r["issue"], "read 0x%05x" % addr, False))
+            self._table_latency(r, "read")
+            if reg.kind in (rm.RO, rm.W1C):
+                self.status_reads.append(r)
+                return
         if self.periphery.check_read(r, reg):
             return
         if reg.kind in (rm.RW, rm.SHADOW) and reg.name not in ("LB_ARM",):
@@ -675,9 +750,9 @@ class Model:
         self.block_of = np.full(K, -1, dtype=np.int64)
         self.ob = np.zeros(K, dtype=bool)
         self.bcr = np.zeros(K, dtype=bool)
-        self.ecr = np.zeros((K, PARTS), dtype=bool)
-        self.guard = np.zeros((K, PARTS), dtype=bool)
-        self.ondemand = np.zeros((K, PARTS), dtype=bool)
+        self.ecr = np.zeros((K, self.b.parts), dtype=bool)
+        self.guard = np.zeros((K, self.b.parts), dtype=bool)
+        self.ondemand = np.zeros((K, self.b.parts), dtype=bool)
         self.hist = {name: np.zeros(K, dtype=np.int64) for name in
                      ("ORBIT_NUMBER", "EARLY_ORBITS", "MISSING_ORBITS", "RELOCKS", "LB_NUMBER",
                       "LB_STATUS", "LB_CLOSED_NUMBER", "LB_CLOSED_FIRST_ORBIT",
@@ -694,8 +769,8 @@ class Model:
         for cycle in self.phase_error_cycles:
             self._status_set(ST_PHASE_ERROR, int(cycle))
         self.bcr_request = False
-        self.ecr_request = [False] * PARTS
-        self.ecr_count = [0] * PARTS
+        self.ecr_request = [False] * self.b.parts
+        self.ecr_count = [0] * self.b.parts
         self.close_pending = False
         self.unreleased = False
         self.lock = None
@@ -708,20 +783,24 @@ class Model:
         closed = (0, 0, 0)
         early = missing = relocks = 0
         cand = None
-        ecr_pending = [None] * PARTS
-        ecr_requested = [False] * PARTS
+        ecr_pending = [None] * self.b.parts
+        ecr_requested = [False] * self.b.parts
         ob = False
         phase_err_at = np.zeros(K, dtype=np.int64)
         for c in self.phase_error_crossings:
             phase_err_at[int(c)] += 1
         phase_err_cum = np.cumsum(phase_err_at)
+        self._slave_timing_start(K)
         x = -1
         for k in range(K):
             tp = t0 + PHASES * k
             self._host_until(tp, k)
-            for q in range(PARTS):
+            for q in range(self.b.parts):
                 self.ondemand[k, q] = bool(self.regs.get("PART_ONDEMAND", q) & 1)
-            pulse = tp in self.orbit_set and k > 0
+            if self.b.standalone:
+                pulse = self._orbit_pulse(k, tp) and k > 0
+            else:
+                pulse = tp in self.orbit_set and k > 0
             if self.lock is None:
                 if pulse:
                     self.lock = k
@@ -755,7 +834,7 @@ class Model:
                         else:
                             self.decided = True
                             self.waiting = False
-                            arm_addr = rm.reg_addr("LB_ARM")
+                            arm_addr = self.b.reg_addr("LB_ARM")
                             latched = self.regs.value[arm_addr]
                             self.regs.value[arm_addr] = 0
                             self.close_pending = False
@@ -817,7 +896,7 @@ class Model:
 
             # ECR DECISION
             if new_orbit:
-                for q in range(PARTS):
+                for q in range(self.b.parts):
                     if ecr_pending[q] is not None and ecr_requested[q]:
                         self.ecr_request[q] = True
                         self.bump("ecr_carried_over_relock")
@@ -844,7 +923,7 @@ class Model:
                         self.guard[lo:min(hi + 1, K), q] = True
                         ecr_pending[q] = e
                         self.bump("ecr_decisions")
-            for q in range(PARTS):
+            for q in range(self.b.parts):
                 if ecr_pending[q] is not None and x == ecr_pending[q]:
                     self.ecr[k, q] = True
                     ecr_pending[q] = None
@@ -899,30 +978,34 @@ class Model:
         h["LB_CMD"][k] = int(self.close_pending)
         h["CROSSING"][k] = max(x, 0) if self.lock is not None else 0
         h["PHASE_ERRORS"][k] = phase_errors
+        if self.b.standalone:
+            self.slave_at[k] = self.regs.active[self.sa_ctrl] & 1
+            self.pulse_slave = bool(self.slave_at[k])
 
     def _snapshot_tables(self):
         tables = {}
         for name in TRIGGER_TABLES:
-            tables[name] = self.banks.active_copy(name)
+            if name in self.b.table_by_name:
+                tables[name] = self.banks.active_copy(name)
         return tables
 
     def _open_block(self, k, number, first_orbit, latched):
         swapped = {g: bool(latched >> g & 1) for g in range(7)}
-        changed = any(self.regs.value[rm.reg_addr("HIST_SEL", c)]
-                      != self.regs.active[rm.reg_addr("HIST_SEL", c)] for c in range(CHANNELS))
+        changed = any(self.regs.value[self.b.reg_addr("HIST_SEL", c)]
+                      != self.regs.active[self.b.reg_addr("HIST_SEL", c)] for c in range(CHANNELS))
         if changed and number > 0:
             self.bump("hist_sel_held")
-        cfg = BlockConfig(number, k, first_orbit, dict(self.regs.active),
+        cfg = BlockConfig(self.b, number, k, first_orbit, dict(self.regs.active),
                           self._snapshot_tables(), swapped)
         self.blocks.append(cfg)
 
     def _boundary(self, k, number, orbit_number, latched):
-        for g in rm.TABLE_GROUPS:
+        for g in self.b.table_groups:
             if latched >> g & 1:
                 self.banks.flip(g)
         if latched >> rm.GRP_HISTOGRAM & 1 and any(
-                self.regs.value[rm.reg_addr("HIST_SEL", c)]
-                != self.regs.active[rm.reg_addr("HIST_SEL", c)] for c in range(CHANNELS)):
+                self.regs.value[self.b.reg_addr("HIST_SEL", c)]
+                != self.regs.active[self.b.reg_addr("HIST_SEL", c)] for c in range(CHANNELS)):
             self.bump("hist_sel_swapped")
         for g in rm.REGISTER_GROUPS:
             if latched >> g & 1:
@@ -931,20 +1014,400 @@ class Model:
         self.bump("swaps_with_groups_%02x" % latched)
         self._open_block(k, number, orbit_number, latched)
 
+    # STAND-ALONE: UPSTREAM WORDS, SLAVE MODE AND PATTERN GENERATOR
+    def _upstream_words(self, seg):
+        """Upstream words per local crossing: how many arrived, and the first one's data."""
+        K = self.K
+        self.up_count = np.zeros(K, dtype=np.int64)
+        self.up_data = np.zeros(K, dtype=np.int64)
+        changes = sorted(self.st.upstream)
+        cycles = []
+        for n, (cycle, valid, data) in enumerate(changes):
+            if not valid:
+                continue
+            stop = changes[n + 1][0] if n + 1 < len(changes) else self.st.end + 1
+            # Words of crossing 0 belong to no event and are not used.
+            lo = max(cycle, seg.t0 + PHASES)
+            hi = min(stop, seg.end)
+            if hi > lo:
+                cycles.append((np.arange(lo, hi, dtype=np.int64), data))
+        for run, data in cycles:
+            c = (run - seg.t0) // PHASES
+            first = np.unique(c)
+            fresh = first[self.up_count[first] == 0]
+            self.up_data[fresh] = data
+            np.add.at(self.up_count, c, 1)
+
+        # Word of event n: arrives in crossing n + 1
+        ev_count = np.zeros(K, dtype=np.int64)
+        ev_data = np.zeros(K, dtype=np.int64)
+        ev_count[:K - 1] = self.up_count[1:]
+        ev_data[:K - 1] = self.up_data[1:]
+        self.up_known = np.arange(K) < K - 1
+        self.up_missing = (ev_count == 0) & self.up_known
+        ignored = (ev_count > 0) & (ev_data & 1 == 0) & ((ev_data >> 3 & 0xFF) != 0)
+        self.up_ignored = ignored
+        self.up_malformed = (ev_count > 1) | ignored
+        self.up_word = np.where((ev_count > 0) & ~ignored, ev_data, 0)
+        self.up_bcr = (self.up_word >> 11 & 1).astype(bool)
+        self.bump("upstream_words", int(self.up_count.sum()))
+
+    def _slave_timing_start(self, K):
+        self.slave_at = np.zeros(K, dtype=bool)
+        self.up_b = np.zeros(K, dtype=np.int64)
+        self.mode_writes = []
+        self.sa_clears = []
+        self.threshold_writes = []
+        if not self.b.standalone:
+            return
+        self.sa_ctrl = self.b.reg_addr("SA_CTRL")
+        self.up_pulses = set()
+        self.pulse_slave = False
+
+    def _orbit_pulse(self, k, tp):
+        """Orbit pulse of crossing k from the source in use, local or upstream."""
+        b = self.regs.get("SA_UPSTREAM") & 0xFFF
+        if b >= ORBIT:
+            b = 0
+        self.up_b[k] = b
+        if k >= 2 and self.up_bcr[k - 2]:
+            d = (ORBIT - 2 - b) % ORBIT or ORBIT
+            self.up_pulses.add(k + d)
+            self.bump("upstream_bcr_pulses")
+        if self.lock is None:
+            self.pulse_slave = bool(self.regs.active[self.sa_ctrl] & 1)
+        if self.pulse_slave:
+            return k in self.up_pulses
+        return tp in self.orbit_set
+
+    def _upstream_pass(self):
+        """Upstream lock, slave decisions and the stand-alone status of every event."""
+        K = self.K
+        parts = self.b.parts
+        self.word_bcr = self.bcr.copy()
+        self.word_ecr = self.ecr.copy()
+        self.slave_ev = np.zeros(K, dtype=bool)
+        self.up_l1a = np.zeros(K, dtype=bool)
+        self.up_tt = np.zeros(K, dtype=np.uint16)
+        self.up_lock = np.zeros(K, dtype=bool)  # lock after the update of event n
+        self.sa_sets = {bit: [] for bit in range(4)}
+        self.sa_counts = {name: np.zeros(K, dtype=np.int64)
+                          for name in ("missing", "malformed", "dropped")}
+        if not self.b.standalone:
+            return
+        t0 = self.t0
+        x = self.x.tolist()
+        slave_at = self.slave_at.tolist()
+        missing = self.up_missing.tolist()
+        ignored = self.up_ignored.tolist()
+        malformed = self.up_malformed.tolist()
+        bcr = self.up_bcr.tolist()
+        word = self.up_word.tolist()
+        up_b = self.up_b.tolist()
+        locked = False
+        lost = False
+        for n in range(K - 1):
+            decision = t0 + PHASES * (n + 2) + PHASES - 1
+            event = x[n] >= 0
+            slave = bool(slave_at[n])
+            was = locked
+            if missing[n]:
+                locked = False
+            elif bcr[n] and not ignored[n]:
+                b = up_b[min(n + 2, K - 1)]
+                locked = event and x[n] == b
+            self.up_lock[n] = locked
+            if was and not locked:
+                self.sa_sets[2].append(decision)
+                self.bump("upstream_lock_lost")
+                lost = True
+            if locked and not was:
+                self.bump("upstream_locks")
+                if lost:
+                    self.bump("upstream_lock_regained")
+                    lost = False
+            if slave and event:
+                self.slave_ev[n] = True
+                if missing[n]:
+                    self.sa_counts["missing"][n] = 1
+                    self.sa_sets[0].append(decision)
+                    self.bump("upstream_missing")
+                if malformed[n]:
+                    self.sa_counts["malformed"][n] = 1
+                    self.sa_sets[1].append(decision)
+                    self.bump("upstream_malformed")
+            w = word[n]
+            if slave and w & 1 and not (locked and event):
+                self.sa_counts["dropped"][n] = 1
+                self.sa_sets[3].append(decision)
+                self.bump("upstream_dropped")
+            if slave and event:
+                use = locked
+                self.up_l1a[n] = use and bool(w & 1)
+                self.up_tt[n] = (w >> 3 & 0xFF) if self.up_l1a[n] else 0
+                self.word_bcr[n] = use and bool(w >> 11 & 1)
+                self.word_ecr[n, :] = use and bool(w >> 12 & 1)
+        self.guard[self.slave_ev, :] = False
+        self.bump("slave_events", int(self.slave_ev.sum()))
+        events = self.slave_at[:K - 1][self.x[:K - 1] >= 0].astype(np.int8)
+        self.bump("mode_changes_to_slave", int((np.diff(events) == 1).sum()))
+        self.bump("mode_changes_to_local", int((np.diff(events) == -1).sum()))
+        self.bump("slave_l1a", int(self.up_l1a.sum()))
+        if parts != 1:
+            raise ModelError("slave mode is modelled for one partition")
+
+    def _pattern_pass(self):
+        """Pattern entry presented for each event, or -1 while the generator is idle."""
+        K = self.K
+        self.pattern_entry = np.full(K, -1, dtype=np.int64)
+        if not self.b.standalone:
+            return
+        running = False
+        following = 0
+        current = -1
+        pred1 = self.pred1.tolist()
+        for k in np.nonzero(self.locked)[0].tolist():
+            b = self.block_of[k]
+            cfg = self.blocks[b]
+            if b != current:
+                current = b
+                if cfg.swapped[rm.GRP_REGS]:
+                    running = False
+                ctrl = cfg.reg("SA_PATTERN_CTRL")
+                span = cfg.reg("SA_PATTERN_RANGE")
+                enable = ctrl & 1
+                loop = ctrl >> 1 & 1
+                start = span & 0xFFF
+                length = min(max(span >> 16 & 0x1FF, 1), rm.PATTERN_ENTRIES)
+            number = pred1[k]
+            if enable and number >= 0 and number == start:
+                if running and following:
+                    self.bump("pattern_cut_short")
+                entry = 0
+                running = True
+            elif running:
+                entry = following
+            else:
+                continue
+            self.pattern_entry[k] = entry
+            if entry == length - 1:
+                following = 0
+                running = bool(loop)
+                self.bump("pattern_loop_wraps" if loop else "pattern_one_shot_ends")
+            else:
+                following = entry + 1
+        self.bump("pattern_events", int((self.pattern_entry >= 0).sum()))
+
+    def _pattern_ports(self, cfg, ks, p, data):
+        """Aligner bits of port p after the pattern generator replaced them."""
+        if not self.b.standalone:
+            return data
+        ctrl = cfg.reg("SA_PATTERN_CTRL")
+        if not (ctrl & 1 and ctrl >> (8 + p) & 1):
+            return data
+        entry = self.pattern_entry[ks]
+        table, known = cfg.tables["PATTERN"]
+        row = np.maximum(entry, 0) * self.b.in_ports + p
+        playing = entry >= 0
+        if np.any(playing & ~known[row]):
+            raise ModelError("block %d: pattern entry %d of port %d played but never written"
+                             % (cfg.number, int(entry[playing & ~known[row]][0]), p))
+        self.bump("pattern_replaced_events", int(playing.sum()))
+        return np.where(playing, table[row], 0).astype(np.uint32)
+
+    # STAND-ALONE: BUSY_OUT AND STATUS
+    def _mode_timeline(self):
+        """Slave mode in force, as change cycles and values."""
+        # A write before the crossing lock shows on busy_out with its response, so the mode
+        # changes one cycle before the response cycle.
+        changes = [(self.seg.start, 0)] + [(t - 1, v) for t, v in self.mode_writes]
+        t0 = self.t0
+        if self.lock is not None:
+            changes = [c for c in changes if c[0] < t0 + PHASES * self.lock]
+            slave = self.slave_at.astype(np.int64)
+            ks = np.nonzero(np.diff(np.concatenate([[-1], slave])))[0]
+            ks = ks[ks >= self.lock]
+            changes += [(t0 + PHASES * int(k) + MODE_PHASE, int(slave[k])) for k in ks]
+        times = np.array([t for t, _ in changes], dtype=np.int64)
+        values = np.array([v for _, v in changes], dtype=np.int64)
+        order = np.argsort(times, kind="stable")
+        return times[order], values[order]
+
+    def _busy_out_causes(self, cycles):
+        """The three causes of busy_out as they stand in each of `cycles` (after the phase lock)."""
+        t0 = self.t0
+        K = self.K
+        crossing = (cycles - t0) // PHASES
+
+        # veto of partition 0 for the last decided event, held from the cycle after the decision
+        n = (cycles - t0 - PHASES) // PHASES - 2
+        inside = (n >= 0) & (n < K)
+        veto0 = self.veto_src[:, 0].any(axis=1) & self.locked
+        veto = np.zeros(len(cycles), dtype=bool)
+        veto[inside] = veto0[n[inside]]
+
+        # threshold busy, from the queue as RO_STATUS counts it
+        s = self.periphery._segment()
+        queued_at = np.array([r.queued for r in s.kept], dtype=np.int64)
+        ends = np.array(s.kept_ends, dtype=np.int64)
+        firsts = np.array([r.first for r in s.kept] + [0], dtype=np.int64)
+        end = np.searchsorted(queued_at, cycles, side="left")
+        start = np.searchsorted(ends, cycles - 1, side="right")
+        queued = np.maximum(end - start, 0)
+        used = np.where(queued > 0, crossing - firsts[np.minimum(start, len(firsts) - 1)] + 1, 0)
+        writes = [(self.seg.start, 0x5010)] + sorted(self.threshold_writes)
+        w_times = np.array([t for t, _ in writes], dtype=np.int64)
+        w_values = np.array([v for _, v in writes], dtype=np.int64)
+        thresh = w_values[np.searchsorted(w_times, cycles, side="right") - 1]
+        threshold = ((16 - queued < (thresh & 0x1F))
+                     | (np.maximum(80 - used, 0) < (thresh >> 8 & 0x7F)))
+
+        # slave mode without the upstream lock
+        m_times, m_values = self._mode_timeline()
+        mode = m_values[np.searchsorted(m_times, cycles, side="right") - 1].astype(bool)
+        updates = t0 + PHASES * (np.arange(K) + 2) + LOCK_PHASE
+        d = np.searchsorted(updates, cycles, side="right") - 1
+        lock = np.where(d >= 0, self.up_lock[np.maximum(d, 0)], False)
+        return veto, threshold, mode, lock
+
+    def _busy_out_segment(self, seg):
+        """Expected busy_out from the cycle after the phase lock to the end of the segment.
+
+        Each cause is taken as the state it holds in a cycle, and busy_out follows one cycle
+        later, so it is high up to the second cycle after the first strobe."""
+        t0 = seg.t0
+        cycles = np.arange(t0, seg.end, dtype=np.int64)
+        veto, threshold, mode, lock = self._busy_out_causes(cycles)
+        level = veto | threshold | (mode & ~lock)
+        level[0] = True
+        level = level.astype(np.int8)
+        self.bump("busy_out_edges", int(np.count_nonzero(np.diff(level))))
+        self.bo_expected.append((t0 + 1, level,
+                                 np.stack([veto, threshold, mode & ~lock])))
+        self.bump("busy_out_veto_cycles", int(veto.sum()))
+        self.bump("busy_out_threshold_cycles", int(threshold.sum()))
+        alone = threshold & ~veto & ~(mode & ~lock)
+        self.bump("busy_out_threshold_only_cycles", int(alone.sum()))
+        self.bump("busy_out_unlocked_cycles", int((mode & ~lock).sum()))
+        self.sa_live = (cycles, mode, lock, level, threshold)
+
+    def _check_busy_out(self):
+        st = self.st
+        resets = sorted(c for c, v in st.resets if v == 0)
+        if not resets or st.end is None:
+            return
+        first = resets[0] + 1
+        last = st.end
+        if not st.busy_out:
+            self.error("no busy_out (BO) line in the output log of a stand-alone run")
+            return
+        expected = np.ones(last - first, dtype=np.int8)
+        cause = np.zeros((3, last - first), dtype=bool)
+        for start, level, causes in self.bo_expected:
+            lo = max(start, first) - first
+            hi = min(start + len(level), last) - first
+            if hi > lo:
+                expected[lo:hi] = level[lo + first - start:hi + first - start]
+                cause[:, lo:hi] = causes[:, lo + first - start:hi + first - start]
+        seen_changes = sorted(st.busy_out)
+        times = np.array([c for c, _ in seen_changes], dtype=np.int64)
+        values = np.array([2 if v is None else v for _, v in seen_changes], dtype=np.int8)
+        cycles = np.arange(first, last, dtype=np.int64)
+        idx = np.searchsorted(times, cycles, side="right") - 1
+        seen = np.where(idx >= 0, values[np.maximum(idx, 0)], 2)
+        bad = seen != expected
+        self.bump("busy_out_cycles_compared", len(cycles))
+        self.bump("busy_out_high_cycles", int((expected == 1).sum()))
+        edges = np.diff(np.concatenate([[0], bad.astype(np.int8), [0]]))
+        starts = np.nonzero(edges == 1)[0]
+        stops = np.nonzero(edges == -1)[0]
+        for n, (a, b) in enumerate(zip(starts.tolist(), stops.tolist())):
+            if n == 50:
+                self.mismatches.append("busy_out: %d more mismatching stretches" % (len(starts) - 50))
+                break
+            names = [name for j, name in enumerate(("veto", "threshold", "slave unlocked"))
+                     if cause[j, a]]
+            self.mismatches.append(
+                "busy_out cycles %d to %d: expected %d seen %s (causes at cycle %d: %s)"
+                % (first + a, first + b - 1, expected[a],
+                   "x" if seen[a] == 2 else seen[a],
+                   first + a, ", ".join(names) or "none"))
+
+    def _check_sa_read(self, r, reg):
+        """Reads of SA_STATUS and the upstream counters, within the table path's latency."""
+        time = r["time"] - 1
+        early = time - 2 * PHASES - TABLE_SLACK
+        data = r["data"]
+        self.bump("sa_reads")
+        if reg.name == "SA_STATUS":
+            sticky = 0
+            known = 0
+            for bit in range(4):
+                sets = self.sa_sets[bit]
+                timeline = self._timeline([d - PHASES for d in sets],
+                                          [d + STATUS_LAG * PHASES for d in sets],
+                                          [t for t, v in self.sa_clears if v >> bit & 1],
+                                          self.seg.start)
+                state = self._state_at(timeline, time)
+                if state != UNKNOWN:
+                    known |= 1 << bit
+                    sticky |= state << bit
+            if (data ^ sticky) & known or data & ~0xF0F:
+                self.error("read SA_STATUS at cycle %d: 0x%03x, expected 0x%x in the known bits "
+                           "0x%x of [3:0]" % (r["time"], data, sticky, known))
+            cycles, mode, lock, level, threshold = self.sa_live
+            span = (cycles >= early) & (cycles <= time)
+            live = {"slave": (8, mode), "locked": (9, lock), "busy_out": (10, level),
+                    "threshold_busy": (11, threshold)}
+            for name, (bit, series) in live.items():
+                allowed = set(series[span].astype(int).tolist()) if span.any() else {0, 1}
+                if cycles[0] > early:
+                    allowed |= {1} if name == "busy_out" else {0}
+                    if name == "slave":
+                        allowed |= {0, 1}
+                if data >> bit & 1 not in allowed:
+                    self.error("read SA_STATUS at cycle %d: %s %d, expected %s"
+                               % (r["time"], name, data >> bit & 1, sorted(allowed)))
+            self.bump("sa_status_reads_checked")
+            return
+        decisions = self.t0 + PHASES * (np.arange(self.K) + 3) - 1
+        sure = decisions <= early - PHASES
+        maybe = decisions - PHASES <= time
+        if reg.name == "SA_UP_ERRORS":
+            fields = (("missing words", self.sa_counts["missing"], 0xFFFF, 0),
+                      ("malformed crossings", self.sa_counts["malformed"], 0xFFFF, 16))
+        else:
+            fields = (("dropped L1As", self.sa_counts["dropped"], None, 0),)
+        for name, series, limit, shift in fields:
+            lo = int(series[sure].sum())
+            hi = int(series[maybe].sum())
+            value = data >> shift & (0xFFFF if limit else M32)
+            if limit:
+                lo, hi = min(lo, limit), min(hi, limit)
+                ok = lo <= value <= hi
+            else:
+                ok = any(lo <= v <= hi for v in (value, value + (1 << 32)))
+            if not ok:
+                self.error("read %s at cycle %d: %s %d, expected %d to %d"
+                           % (reg.name, r["time"], name, value, lo, hi))
+            elif lo == hi and lo:
+                self.bump("sa_counts_exact_nonzero")
+        self.bump("sa_count_reads_checked")
+
     # CALIBRATION ARBITER
     def _calibration_pass(self):
         K = self.K
-        self.cal_type = np.zeros((K, TW_PORTS), dtype=np.uint8)
-        self.cal_input = np.zeros((K, PARTS), dtype=bool)
-        armed = [True] * TW_PORTS
-        zero_run = [0] * TW_PORTS
+        self.cal_type = np.zeros((K, self.b.tw_ports), dtype=np.uint8)
+        self.cal_input = np.zeros((K, self.b.parts), dtype=bool)
+        armed = [True] * self.b.tw_ports
+        zero_run = [0] * self.b.tw_ports
         pointer = 0
         s = self.cal_sample
         active = s.any(axis=1)
         for c in range(K):
             if not active[c] and (c == 0 or not active[c - 1]) and all(armed):
                 continue
-            for r in range(TW_PORTS):
+            for r in range(self.b.tw_ports):
                 if not armed[r]:
                     if s[c, r] == 0:
                         zero_run[r] += 1
@@ -977,27 +1440,29 @@ class Model:
             if not bg_data[number] >> (ctrl & 0xF) & 1:
                 continue
             enables = cfg.reg("CAL_ENABLE")
-            for step in range(TW_PORTS):
-                r = (pointer + step) % TW_PORTS
+            for step in range(self.b.tw_ports):
+                r = (pointer + step) % self.b.tw_ports
                 if armed[r] and enables >> r & 1 and s[c, r] != 0 and s[c, r] == s[c - 1, r]:
                     self.cal_type[n, r] = s[c, r]
                     part = cfg.reg("PORT_PARTITION", r // 16) >> (2 * (r % 16)) & 3
-                    self.cal_input[n, part] = True
+                    if part < self.b.parts:
+                        self.cal_input[n, part] = True
                     armed[r] = False
                     zero_run[r] = 0
-                    pointer = (r + 1) % TW_PORTS
+                    pointer = (r + 1) % self.b.tw_ports
                     self.bump("cal_grants")
                     break
 
     # TRIGGER PATH
     def _trigger_path(self):
         K = self.K
-        self.tbp = np.zeros((K, ITEMS), dtype=bool)
-        self.tap = np.zeros((K, ITEMS), dtype=bool)
+        self.tbp = np.zeros((K, self.b.items), dtype=bool)
+        self.tap = np.zeros((K, self.b.items), dtype=bool)
         self.inputs = np.zeros((K, 400), dtype=bool)
-        self.align_err = np.zeros((3, IN_PORTS, K), dtype=bool)  # missing, tag, parity
-        self.align_undefined = np.zeros((IN_PORTS, K), dtype=bool)
+        self.align_err = np.zeros((3, self.b.in_ports, K), dtype=bool)  # missing, tag, parity
+        self.align_undefined = np.zeros((self.b.in_ports, K), dtype=bool)
         self._generators()
+        self._pattern_pass()
         for b, cfg in enumerate(self.blocks):
             ks = np.nonzero(self.block_of == b)[0]
             if len(ks) == 0:
@@ -1068,7 +1533,7 @@ class Model:
                 raise ModelError("block %d: %s of enabled item %d was never written"
                                  % (cfg.number, name, i))
         terms, _ = cfg.tables["ITEM_TERMS"]
-        term_used = np.zeros(TERMS, dtype=bool)
+        term_used = np.zeros(self.b.terms, dtype=bool)
         for kk in range(4):
             sel = used & ((en >> kk) & 1).astype(bool)
             term_used[(terms[sel] >> (8 * kk)) & 0xFF] = True
@@ -1087,7 +1552,7 @@ class Model:
         inputs = np.zeros((E, 512), dtype=bool)
 
         # ALIGNER
-        for p in range(IN_PORTS):
+        for p in range(self.b.in_ports):
             acfg = cfg.reg("ALIGN_CFG", p)
             delay = acfg & 0x3F
             offset = acfg >> 8 & 0xFFF
@@ -1110,6 +1575,7 @@ class Model:
             if emask:
                 data = np.where(err, 0, data).astype(np.uint32)
             data &= np.uint32(bitmask)
+            data = self._pattern_ports(cfg, ks, p, data)
             self.align_err[0, p, ks] = miss
             self.align_err[1, p, ks] = tag_err
             self.align_err[2, p, ks] = par_err
@@ -1120,7 +1586,7 @@ class Model:
         # INTERNAL INPUTS
         inputs[:, 384:388] = self.rgen[ks]
         inputs[:, 388:390] = self.pgen[ks]
-        inputs[:, 390:394] = self.cal_input[ks]
+        inputs[:, 390:390 + self.b.parts] = self.cal_input[ks]
         self.inputs[ks] = inputs[:, :400]
 
         en, _ = cfg.tables["ITEM_ENABLE"]
@@ -1130,18 +1596,18 @@ class Model:
 
         # TERMS
         sel_data, _ = cfg.tables["TERM_SELECT"]
-        sel = sel_data.reshape(TERMS, 8).astype(np.int64) & 0x1FF
+        sel = sel_data.reshape(self.b.terms, 8).astype(np.int64) & 0x1FF
         tab_data, _ = cfg.tables["TERM_TABLE"]
-        table = ((tab_data.reshape(TERMS, 32)[:, :, None] >> np.arange(8, dtype=np.uint32))
-                 & 1).reshape(TERMS, 256).astype(bool)
-        address = np.zeros((E, TERMS), dtype=np.int64)
+        table = ((tab_data.reshape(self.b.terms, 32)[:, :, None] >> np.arange(8, dtype=np.uint32))
+                 & 1).reshape(self.b.terms, 256).astype(bool)
+        address = np.zeros((E, self.b.terms), dtype=np.int64)
         for bit in range(8):
             address |= inputs[:, sel[:, bit]].astype(np.int64) << bit
-        term = table[np.arange(TERMS)[None, :], address]
+        term = table[np.arange(self.b.terms)[None, :], address]
 
         # ITEMS
         item_terms, _ = cfg.tables["ITEM_TERMS"]
-        item = np.ones((E, ITEMS), dtype=bool)
+        item = np.ones((E, self.b.items), dtype=bool)
         for kk in range(4):
             idx = ((item_terms >> (8 * kk)) & 0xFF).astype(np.int64)
             use = ((en >> kk) & 1).astype(bool)
@@ -1198,17 +1664,17 @@ class Model:
             if rsel.any() and tbp[:, rsel].any():
                 if not cfg.swapped[rm.GRP_PRESCALE]:
                     raise ModelError("random-mode prescale active without a seed load")
-                seeds = np.array([cfg.reg("PS_SEED", lane) for lane in range(LANES)],
+                seeds = np.array([cfg.reg("PS_SEED", lane) for lane in range(self.b.lanes)],
                                  dtype=np.uint32)
-                cut = np.zeros(ITEMS, dtype=np.int64)
+                cut = np.zeros(self.b.items, dtype=np.int64)
                 cut[rsel] = (1 << 32) // q[rsel]
                 state = np.where(seeds == 0, SEED_ZERO_FIX, seeds).astype(np.uint32)
                 items_r = np.nonzero(rsel)[0]
-                lane_of = items_r % LANES
-                slot_of = items_r // LANES
+                lane_of = items_r % self.b.lanes
+                slot_of = items_r // self.b.lanes
                 for c0 in range(0, len(ks), CHUNK):
                     sub = ks[c0:c0 + CHUNK]
-                    r = xorshift_sequence(state, 8 * len(sub)).reshape(len(sub), 8, LANES)
+                    r = xorshift_sequence(state, 8 * len(sub)).reshape(len(sub), 8, self.b.lanes)
                     state = r[-1, 7].copy()
                     rnd = (r[:, slot_of, lane_of] >> np.uint32(8)).astype(np.int64)
                     acc = rnd < cut[items_r][None, :]
@@ -1219,14 +1685,14 @@ class Model:
     # VETO, L1A AND L1ID
     def _veto_pass(self):
         K = self.K
-        self.l1a = np.zeros((K, PARTS), dtype=bool)
-        self.ttype = np.zeros((K, PARTS), dtype=np.uint16)
-        self.veto_src = np.zeros((K, PARTS, 7), dtype=bool)
-        self.tap_q = np.zeros((K, PARTS), dtype=bool)
-        self.port_part = np.zeros((K, TW_PORTS), dtype=np.uint8)
-        self.l1id_hist = np.zeros((K, PARTS), dtype=np.int64)
-        self.tav = np.zeros((K, ITEMS), dtype=bool)
-        tap_tt = np.zeros((K, PARTS), dtype=np.uint16)
+        self.l1a = np.zeros((K, self.b.parts), dtype=bool)
+        self.ttype = np.zeros((K, self.b.parts), dtype=np.uint16)
+        self.veto_src = np.zeros((K, self.b.parts, 7), dtype=bool)
+        self.tap_q = np.zeros((K, self.b.parts), dtype=bool)
+        self.port_part = np.zeros((K, self.b.tw_ports), dtype=np.uint8)
+        self.l1id_hist = np.zeros((K, self.b.parts), dtype=np.int64)
+        self.tav = np.zeros((K, self.b.items), dtype=bool)
+        tap_tt = np.zeros((K, self.b.parts), dtype=np.uint16)
         for b, cfg in enumerate(self.blocks):
             ks = np.nonzero(self.block_of == b)[0]
             if len(ks) == 0:
@@ -1236,25 +1702,27 @@ class Model:
             enabled = (out >> 2 & 1).astype(bool)
             tt = (out >> 8 & 0xFF).astype(np.uint16)
             tap = self.tap[ks]
-            for q in range(PARTS):
+            for q in range(self.b.parts):
                 members = enabled & (part == q)
                 tq = tap[:, members]
                 self.tap_q[ks, q] = tq.any(axis=1)
                 if members.any():
                     tt_q = np.where(tq, tt[members][None, :], 0)
                     tap_tt[ks, q] = np.bitwise_or.reduce(tt_q, axis=1)
-            for r in range(TW_PORTS):
+            for r in range(self.b.tw_ports):
                 self.port_part[ks, r] = cfg.reg("PORT_PARTITION", r // 16) >> (2 * (r % 16)) & 3
-        last = [None] * PARTS
-        tokens = [deque(maxlen=64) for _ in range(PARTS)]
-        ecr_count = [0] * PARTS
-        event_count = [0] * PARTS
+        last = [None] * self.b.parts
+        tokens = [deque(maxlen=64) for _ in range(self.b.parts)]
+        ecr_count = [0] * self.b.parts
+        event_count = [0] * self.b.parts
         current = -1
         tap_q = self.tap_q.tolist()
         guard = self.guard.tolist()
         ondemand = self.ondemand.tolist()
-        ecr = self.ecr.tolist()
+        ecr = self.word_ecr.tolist()
         ob = self.ob.tolist()
+        slave_ev = self.slave_ev.tolist()
+        up_l1a = self.up_l1a.tolist()
         busy_sample = [int(v) for v in self.busy_sample]
         block_of = self.block_of.tolist()
         veto_rows = []
@@ -1265,20 +1733,20 @@ class Model:
             if b != current:
                 current = b
                 cfg = self.blocks[b]
-                pctrl = [cfg.reg("PART_CTRL", q) for q in range(PARTS)]
-                bmask = [cfg.reg("PART_BUSY_MASK", q) for q in range(PARTS)]
-                dtime = [cfg.reg("PART_DEADTIME", q) for q in range(PARTS)]
+                pctrl = [cfg.reg("PART_CTRL", q) for q in range(self.b.parts)]
+                bmask = [cfg.reg("PART_BUSY_MASK", q) for q in range(self.b.parts)]
+                dtime = [cfg.reg("PART_DEADTIME", q) for q in range(self.b.parts)]
                 buckets = [[(cfg.reg("PART_BUCKET", (q, bb)) & 0x3F,
                              cfg.reg("PART_BUCKET", (q, bb)) >> 16) for bb in range(4)]
-                           for q in range(PARTS)]
+                           for q in range(self.b.parts)]
                 ro_ctrl = cfg.reg("RO_CTRL")
             busy = busy_sample[k + 2] if k + 2 < K else 0
             readout_busy = self.periphery.readout_busy(k, ro_ctrl)
-            later = ondemand[k + 2] if k + 2 < K else [False] * PARTS
+            later = ondemand[k + 2] if k + 2 < K else [False] * self.b.parts
             vrow = []
             lrow = []
             irow = []
-            for q in range(PARTS):
+            for q in range(self.b.parts):
                 ctrl = pctrl[q]
                 d = dtime[q]
                 full = False
@@ -1286,6 +1754,7 @@ class Model:
                     for bb in range(4):
                         if ctrl >> (4 + bb) & 1:
                             limit, window = buckets[q][bb]
+                            limit = min(limit, 32)
                             if limit and window and len(tokens[q]) >= limit \
                                     and k - tokens[q][-limit] < window:
                                 full = True
@@ -1295,7 +1764,11 @@ class Model:
                      bool(ctrl >> 2 & 1) and guard[k][q],
                      later[q],
                      bool(ctrl >> 1 & 1) and ob[k])
-                l1a = tap_q[k][q] and not any(v)
+                if slave_ev[k]:
+                    # Local vetoes are counted but the upstream decision stands.
+                    l1a = up_l1a[k]
+                else:
+                    l1a = tap_q[k][q] and not any(v)
                 if ecr[k][q]:
                     ecr_count[q] = (ecr_count[q] + 1) & 0xFF
                     event_count[q] = 0
@@ -1316,6 +1789,7 @@ class Model:
             self.l1a[ks_locked] = np.array(l1a_rows, dtype=bool)
             self.l1id_hist[ks_locked] = np.array(l1id_rows, dtype=np.int64)
             self.ttype = np.where(self.l1a, tap_tt, 0).astype(np.uint16)
+            self.ttype[self.slave_ev] = self.up_tt[self.slave_ev][:, None]
         vetoed = self.veto_src.any(axis=2)
         for b, cfg in enumerate(self.blocks):
             ks = np.nonzero(self.block_of == b)[0]
@@ -1324,9 +1798,14 @@ class Model:
             out, _ = cfg.tables["ITEM_OUTPUT"]
             part = (out & 3).astype(np.int64)
             enabled = (out >> 2 & 1).astype(bool)
-            self.tav[ks] = self.tap[ks] & enabled[None, :] & ~vetoed[ks][:, part]
+            # Items of a partition the build does not have never contribute.
+            present = part < self.b.parts
+            column = np.minimum(part, self.b.parts - 1)
+            live = np.where(self.slave_ev[ks][:, None], self.l1a[ks][:, column],
+                            ~vetoed[ks][:, column])
+            self.tav[ks] = self.tap[ks] & (enabled & present)[None, :] & live
         self.bump("l1a", self.l1a.sum())
-        for q in range(PARTS):
+        for q in range(self.b.parts):
             times = np.nonzero(self.l1a[:, q])[0]
             self.bump("window_ends", (np.diff(times) >= 65535).sum())
         self.bump("items_with_tbp", 0)
@@ -1341,7 +1820,7 @@ class Model:
         for b, cfg in enumerate(self.blocks):
             ks = np.nonzero(self.block_of == b)[0]
             ks = ks[ks + 2 < K]
-            for q in range(PARTS):
+            for q in range(self.b.parts):
                 mask = np.uint64(cfg.reg("PART_BUSY_MASK", q))
                 outside = (self.busy_sample[ks + 2] & ~mask) != 0
                 self.bump("busy_masked_out", (outside & self.tap_q[ks, q]
@@ -1362,7 +1841,7 @@ class Model:
                          tap=self.tap[ks].sum(axis=0).tolist(),
                          tav=self.tav[ks].sum(axis=0).tolist())
             parts = []
-            for q in range(PARTS):
+            for q in range(self.b.parts):
                 vetoed = self.veto_src[ks, q].any(axis=1)
                 items, bunches = self._deadtime_factors(ks, q, cfg)
                 parts.append(dict(l1a=int(self.l1a[ks, q].sum()),
@@ -1377,16 +1856,16 @@ class Model:
 
     def _counter_vector(self, ks):
         """Counters of one block in the order of the counter map (3,568 values)."""
-        vector = np.zeros(3504 + 16 * PARTS, dtype=np.int64)
-        vector[0:ITEMS] = self.tbp[ks].sum(axis=0)
-        vector[1024:1024 + ITEMS] = self.tap[ks].sum(axis=0)
-        vector[2048:2048 + ITEMS] = self.tav[ks].sum(axis=0)
+        vector = np.zeros(COUNTERS, dtype=np.int64)
+        vector[0:self.b.items] = self.tbp[ks].sum(axis=0)
+        vector[1024:1024 + self.b.items] = self.tap[ks].sum(axis=0)
+        vector[2048:2048 + self.b.items] = self.tav[ks].sum(axis=0)
         vector[3072:3472] = self.inputs[ks].sum(axis=0)
         decided = ks[ks + 2 < self.K]
         busy = self.busy_sample[decided + 2]
-        for r in range(TW_PORTS):
+        for r in range(self.b.tw_ports):
             vector[3472 + r] = int(((busy >> np.uint64(r)) & np.uint64(1)).sum())
-        for q in range(PARTS):
+        for q in range(self.b.parts):
             base = 3504 + 16 * q
             vetoed = self.veto_src[ks, q].any(axis=1)
             vector[base] = self.l1a[ks, q].sum()
@@ -1426,7 +1905,7 @@ class Model:
         zeros = np.zeros(len(ks), dtype=bool)
         if index < 3 * 1024:
             kind, item = divmod(index, 1024)
-            if item >= ITEMS:
+            if item >= self.b.items:
                 return zeros
             return (self.tbp, self.tap, self.tav)[kind][ks, item]
         if index < 3472:
@@ -1437,6 +1916,8 @@ class Model:
             busy = np.where(later < self.K, self.busy_sample[np.minimum(later, self.K - 1)], 0)
             return ((busy.astype(np.uint64) >> np.uint64(r)) & np.uint64(1)).astype(bool)
         q, k = divmod(index - 3504, 16)
+        if q >= self.b.parts:
+            return zeros
         if k == 0:
             return self.l1a[ks, q]
         if k == 1:
@@ -1454,20 +1935,20 @@ class Model:
         kind = sel & 7
         index = sel >> 4 & 0x3FF
         if kind in (1, 2, 3):
-            if index >= ITEMS:
+            if index >= self.b.items:
                 return zeros, True
             return (self.tbp, self.tap, self.tav)[kind - 1][ks, index], True
         if kind == 4:
             # Only bits 5:4 carry the partition; other index bits are left unchecked.
             q = index & 3
             mask = sel >> 16 & 0x7F
-            if q >= PARTS or mask == 0:
+            if q >= self.b.parts or mask == 0:
                 return zeros, index >> 2 == 0
             use = np.array([bool(mask >> s & 1) for s in range(7)])
             return self.veto_src[ks, q][:, use].any(axis=1), index >> 2 == 0
         if kind == 5:
             r = index & 0x1F
-            if r >= TW_PORTS:
+            if r >= self.b.tw_ports:
                 return zeros, index >> 5 == 0
             return self._counter_series(3472 + r, ks), index >> 5 == 0
         return zeros, True
@@ -1872,17 +2353,18 @@ class Model:
     # TIMING WORDS
     def expected_words(self):
         K = self.K
-        words = np.zeros((K, TW_PORTS), dtype=np.uint32)
+        words = np.zeros((K, self.b.tw_ports), dtype=np.uint32)
         ev = np.arange(K) - LATENCY
         ok = ev >= 0
         ok[ok] = self.locked[ev[ok]]
         e = ev[ok]
         part = self.port_part[e].astype(np.uint32)
         rows = np.arange(len(e))[:, None]
-        l1a = self.l1a[e][rows, part].astype(np.uint32)
-        tt = self.ttype[e][rows, part].astype(np.uint32)
-        ecr = self.ecr[e][rows, part].astype(np.uint32)
-        bcr = self.bcr[e].astype(np.uint32)[:, None]
+        pad = np.zeros((len(e), 4 - self.b.parts), dtype=np.uint32)
+        l1a = np.hstack([self.l1a[e].astype(np.uint32), pad])[rows, part]
+        tt = np.hstack([self.ttype[e].astype(np.uint32), pad])[rows, part]
+        ecr = np.hstack([self.word_ecr[e].astype(np.uint32), pad])[rows, part]
+        bcr = self.word_bcr[e].astype(np.uint32)[:, None]
         cal = self.cal_type[e].astype(np.uint32)
         words[ok] = l1a | part << 1 | tt << 3 | bcr << 11 | ecr << 12 | cal << 13
         return words
@@ -1919,11 +2401,11 @@ class Model:
             seen_at[c] = value
         off = self.tw_offset or 0
         last_c = min((seg.end - 1 - t0 - off) // PHASES, K - 1)
-        seen = np.zeros((K, TW_PORTS), dtype=np.uint32)
+        seen = np.zeros((K, self.b.tw_ports), dtype=np.uint32)
         present = np.zeros(K, dtype=bool)
         for c, value in seen_at.items():
             present[c] = True
-            seen[c] = np.frombuffer(value.to_bytes(64, "little"), dtype="<u2")
+            seen[c] = np.frombuffer(value.to_bytes(2 * self.b.tw_ports, "little"), dtype="<u2")
         absent = np.nonzero(~present[:last_c + 1])[0]
         if present[0]:
             self.error("m_tw_valid with the first strobe (cycle %d); the first comes with the "
@@ -1966,7 +2448,7 @@ class Model:
         """Intervals in which each port's error flag is set, one per error event or overrun."""
         t0 = self.t0
         per_port = []
-        for p in range(IN_PORTS):
+        for p in range(self.b.in_ports):
             ks = np.nonzero(self.align_err[:, p].any(axis=0) & self.locked)[0]
             earliest = [t0 + PHASES * (ks - ALIGN_LEAD)]
             latest = [t0 + PHASES * (ks + STATUS_LAG)]
@@ -2129,8 +2611,12 @@ class Model:
     # STATUS READS
     def _check_status_reads(self):
         for r in self.status_reads:
-            dec = rm.decode(r["addr"])
+            dec = self.b.decode(r["addr"])
             reg = dec[1]
+            if reg.name in ("SA_STATUS", "SA_UP_ERRORS", "SA_UP_DROPPED"):
+                if r["time"] >= self.t0:
+                    self._check_sa_read(r, reg)
+                continue
             if reg.name == "STATUS":
                 self._check_flag_read(r, "STATUS", self.status_timelines)
                 continue
@@ -2254,7 +2740,7 @@ class Model:
 
 # Cover points each scenario must reach, besides an exact match of every word.
 COVER_GOALS = {
-    "latency": {"items_with_tav": ITEMS, "boundaries": 3, "l1a": 1000},
+    "latency": {"items_with_tav": rm.CENTRAL.items, "boundaries": 3, "l1a": 1000},
     "bunch_groups": {"items_with_tbp": 48, "boundaries": 2},
     "prescale": {"det_tbp": 1000, "random_tbp": 1000},
     "prescale_switch": {"det_tbp": 1000, "random_tbp": 1000, "boundaries": 4},
@@ -2295,6 +2781,24 @@ COVER_GOALS = {
                            "irq_high_cycles": 100, "mon_status_exact_ready": 4},
     "count_switch": {"blocks_read_whole": 4, "blocks_read_32bit": 1, "det_tbp": 1000,
                      "random_tbp": 1000, "swaps_with_groups_10": 3, "veto_source_0": 20},
+
+    # STAND-ALONE
+    "sa_pattern": {"pattern_loop_wraps": 10, "pattern_one_shot_ends": 1, "pattern_cut_short": 1,
+                   "pattern_replaced_events": 1000, "boundaries": 6},
+    "sa_random": {"boundaries": 3, "l1a": 100, "pattern_replaced_events": 1},
+    "sa_count_random": {"blocks_read_whole": 3, "boundaries": 3, "l1a": 100,
+                        "pattern_replaced_events": 1},
+    "sa_slave": {"slave_l1a": 200, "upstream_locks": 1, "busy_out_unlocked_cycles": 1000,
+                 "busy_out_edges": 100},
+    "sa_slave_readout": {"slave_l1a": 1000, "upstream_locks": 1,
+                         "busy_out_threshold_only_cycles": 10000, "records": 200},
+    "sa_slave_readout_small": {"slave_l1a": 1000, "busy_out_threshold_only_cycles": 10000,
+                               "readout_drops": 1},
+    "sa_slave_changes": {"mode_changes_to_slave": 1, "mode_changes_to_local": 1, "relocks": 2,
+                         "upstream_lock_lost": 3, "upstream_lock_regained": 2,
+                         "upstream_missing": 300, "upstream_malformed": 8, "upstream_dropped": 1,
+                         "slave_l1a": 100, "busy_out_unlocked_cycles": 1000},
+    "sa_resets": {"upstream_locks": 2, "slave_l1a": 100, "busy_out_unlocked_cycles": 1000},
 }
 
 

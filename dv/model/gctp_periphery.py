@@ -3,7 +3,6 @@ from bisect import bisect_left, bisect_right
 
 import numpy as np
 
-from regmap import ITEMS, PARTS, TW_PORTS
 
 PHASES = 10
 NEVER = 1 << 62
@@ -109,8 +108,8 @@ class SegmentState:
         self.drops = []
         self.busy = {}
         self.reads = []
-        self.ecr_count = [0] * PARTS
-        self.event_count = [0] * PARTS
+        self.ecr_count = [0] * model.b.parts
+        self.event_count = [0] * model.b.parts
         beats = [h for h in stream if seg.start <= h[0] < seg.end]
         self.beats = beats
         self.observed = []
@@ -182,13 +181,12 @@ class Periphery:
         self.model.bump(name, amount)
 
     # READOUT BUSY AND RECORDS
-    @staticmethod
-    def _busy_rule(s, time, crossing, window):
+    def _busy_rule(self, s, time, crossing, window):
         """Readout busy for a decision in `crossing`, with the handshakes up to `time`."""
         start = s.completed(time)
         queued = len(s.kept) - start
         slots = crossing - s.kept[start].first + 1 if queued else 0
-        by_entries = QUEUE_RECORDS - queued < PARTS
+        by_entries = QUEUE_RECORDS - queued < self.model.b.parts
         by_slots = QUEUE_SLOTS - slots < 2 * window + 4
         return by_entries, by_slots
 
@@ -230,7 +228,7 @@ class Periphery:
         window = window_of(ro_ctrl)
         partitions = 0
         for q in range(len(l1a)):
-            if m.ecr[k, q]:
+            if m.word_ecr[k, q]:
                 s.ecr_count[q] = (s.ecr_count[q] + 1) & 0xFF
                 s.event_count[q] = 0
             if not l1a[q]:
@@ -265,9 +263,10 @@ class Periphery:
         else:
             bits = np.zeros(384 + 3 * 1024, dtype=bool)
             bits[0:384] = m.inputs[c, :384]
-            bits[384:384 + ITEMS] = m.tbp[c]
-            bits[1408:1408 + ITEMS] = m.tap[c]
-            bits[2432:2432 + ITEMS] = m.tav[c]
+            items = m.b.items
+            bits[384:384 + items] = m.tbp[c]
+            bits[1408:1408 + items] = m.tap[c]
+            bits[2432:2432 + items] = m.tav[c]
             beats = pack_beats(bits)
         cache[c] = beats
         return beats
@@ -488,7 +487,7 @@ class Periphery:
         if 0 <= n < s.K and m.locked[n]:
             window = window_of(m.blocks[m.block_of[n]].reg("RO_CTRL"))
             used = c - s.kept[start].first + 1 if queued else 0
-            busy_allowed.add(QUEUE_RECORDS - queued < PARTS
+            busy_allowed.add(QUEUE_RECORDS - queued < m.b.parts
                              or QUEUE_SLOTS - used < 2 * window + 4)
         if not busy_allowed:
             busy_allowed = {False}
@@ -672,9 +671,10 @@ class Periphery:
     def _busy_intervals(self, s, seg, first):
         m = self.model
         changes = self._history(seg, 0x90C, BUSY_K_RESET, 0x1F)
-        bits = ((m.busy_sample[:, None] >> np.arange(TW_PORTS, dtype=np.uint64)[None, :])
+        ports = m.b.tw_ports
+        bits = ((m.busy_sample[:, None] >> np.arange(ports, dtype=np.uint64)[None, :])
                 & np.uint64(1)).astype(np.int64)
-        sums = np.concatenate([np.zeros((1, TW_PORTS), dtype=np.int64),
+        sums = np.concatenate([np.zeros((1, ports), dtype=np.int64),
                                np.cumsum(bits, axis=0)])
         timeline = [(seg.start, None)]
         c = first
@@ -747,7 +747,7 @@ class Periphery:
             word, _ = cfg.tables["BUNCH_GROUP"]
             gate = bool(ctrl >> 8 & 1 and word[int(m.pred2[n])] >> (ctrl & 0xF) & 1)
             enables = cfg.reg("CAL_ENABLE")
-            fresh = [r for r in range(TW_PORTS)
+            fresh = [r for r in range(m.b.tw_ports)
                      if enables >> r & 1 and sample[n - 1, r] and sample[n - 2, r] == sample[n - 1, r]
                      and not sample[n - 3, r] and not sample[n - 4, r]]
             if not gate or not fresh:
@@ -784,8 +784,9 @@ class Periphery:
             self._bump("cal_grants_partition_%d" % part)
             order.append(r)
         rounds = 0
-        for n in range(0, len(order) - TW_PORTS + 1):
-            if order[n:n + TW_PORTS] == list(range(TW_PORTS)):
+        ports = m.b.tw_ports
+        for n in range(0, len(order) - ports + 1):
+            if order[n:n + ports] == list(range(ports)):
                 rounds += 1
         self._bump("cal_full_rounds", rounds)
 

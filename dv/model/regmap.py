@@ -1,18 +1,10 @@
 import numpy as np
 
-ORBIT = 3564
-ITEMS = 1024
-TERMS = 256
-PARTS = 4
-IN_PORTS = 12
-TW_PORTS = 32
-LANES = ITEMS // 8
 RGENS = 4
 PGENS = 2
 HIST_CHANNELS = 48
-
+PATTERN_ENTRIES = 256
 ID_VALUE = 0x47435450
-BUILD_VALUE = (ITEMS & 0xFFF) | (PARTS << 12) | (TW_PORTS << 16) | (IN_PORTS << 24)
 
 # LB_ARM groups
 GRP_REGS = 0
@@ -22,7 +14,6 @@ GRP_ITEM = 3
 GRP_PRESCALE = 4
 GRP_BUNCH_GROUP = 5
 GRP_HISTOGRAM = 6
-TABLE_GROUPS = (GRP_TERM_SELECT, GRP_TERM_TABLE, GRP_ITEM, GRP_PRESCALE, GRP_BUNCH_GROUP)
 REGISTER_GROUPS = (GRP_REGS, GRP_PRESCALE, GRP_HISTOGRAM)
 
 # REGISTER KINDS
@@ -34,7 +25,8 @@ SHADOW = "S"
 
 
 class Reg:
-    def __init__(self, name, addr, kind, mask, reset=0, index=None, w1s_mask=0, group=GRP_REGS):
+    def __init__(self, name, addr, kind, mask, reset=0, index=None, w1s_mask=0, group=GRP_REGS,
+                 table_path=False):
         self.name = name
         self.addr = addr
         self.kind = kind
@@ -43,16 +35,21 @@ class Reg:
         self.index = index
         self.w1s_mask = w1s_mask
         self.group = group
+        self.table_path = table_path  # held like a table access, whole-word writes
 
 
-def _build_registers():
+def _build_registers(build):
     regs = []
+    PARTS = build.parts
+    IN_PORTS = build.in_ports
+    TW_PORTS = build.tw_ports
 
-    def add(name, addr, kind, mask, reset=0, index=None, w1s_mask=0, group=GRP_REGS):
-        regs.append(Reg(name, addr, kind, mask, reset, index, w1s_mask, group))
+    def add(name, addr, kind, mask, reset=0, index=None, w1s_mask=0, group=GRP_REGS,
+            table_path=False):
+        regs.append(Reg(name, addr, kind, mask, reset, index, w1s_mask, group, table_path))
 
     add("ID", 0x000, RO, 0xFFFFFFFF, ID_VALUE)
-    add("BUILD", 0x004, RO, 0xFFFFFFFF, BUILD_VALUE)
+    add("BUILD", 0x004, RO, 0xFFFFFFFF, build.build_value)
     add("STATUS", 0x008, W1C, 0x3FF)
     add("IRQ_MASK", 0x00C, RW, 0x3FF)
     add("SCRATCH", 0x010, RW, 0xFFFFFFFF)
@@ -94,21 +91,22 @@ def _build_registers():
     for q in range(PARTS):
         base = 0x400 + 0x40 * q
         add("PART_CTRL", base, SHADOW, 0xF7, index=q)
-        add("PART_BUSY_MASK", base + 4, SHADOW, 0xFFFFFFFF, index=q)
+        add("PART_BUSY_MASK", base + 4, SHADOW, (1 << TW_PORTS) - 1, index=q)
         add("PART_DEADTIME", base + 8, SHADOW, 0xFFFF, index=q)
         add("PART_ONDEMAND", base + 0xC, RW, 0x1, index=q)
         for b in range(4):
             add("PART_BUCKET", base + 0x10 + 4 * b, SHADOW, 0x3F | (0xFFFF << 16),
                 index=(q, b))
-    for k in range(TW_PORTS // 16):
-        add("PORT_PARTITION", 0x500 + 4 * k, SHADOW, 0xFFFFFFFF, index=k)
+    for k in range((TW_PORTS + 15) // 16):
+        ports = min(TW_PORTS - 16 * k, 16)
+        add("PORT_PARTITION", 0x500 + 4 * k, SHADOW, (1 << (2 * ports)) - 1, index=k)
 
     # A single shadow copy: the lanes load it at a PRESCALE swap, and it reads back as written.
-    for lane in range(LANES):
+    for lane in range(build.lanes):
         add("PS_SEED", 0x600 + 4 * lane, SHADOW, 0xFFFFFFFF, index=lane, group=GRP_PRESCALE)
     add("CAL_CTRL", 0x800, SHADOW, 0x10F)
     add("CAL_TURN", 0x804, SHADOW, 0xFFFFFFFF)
-    add("CAL_ENABLE", 0x808, SHADOW, 0xFFFFFFFF)
+    add("CAL_ENABLE", 0x808, SHADOW, (1 << TW_PORTS) - 1)
     add("RO_CTRL", 0x880, SHADOW, 0xF3)
     add("RO_STATUS", 0x884, RO, 0x17F1F)
     add("FREQ_GATE", 0x900, RW, 0xFFFFFF, 4096)
@@ -120,18 +118,16 @@ def _build_registers():
     for c in range(HIST_CHANNELS):
         add("HIST_SEL", 0xA00 + 4 * c, SHADOW, 0x7F3FF7, index=c, group=GRP_HISTOGRAM)
     add("MON_STATUS", 0xB00, RO, 0x7F)
+    if build.standalone:
+        add("SA_CTRL", 0xC00, SHADOW, 0x1, table_path=True)
+        add("SA_UPSTREAM", 0xC04, RW, 0xFFF, table_path=True)
+        add("SA_BUSY_THRESH", 0xC08, RW, 0x7F1F, 0x5010, table_path=True)
+        add("SA_STATUS", 0xC0C, W1C, 0xF, table_path=True)
+        add("SA_UP_ERRORS", 0xC10, RO, 0xFFFFFFFF, table_path=True)
+        add("SA_UP_DROPPED", 0xC14, RO, 0xFFFFFFFF, table_path=True)
+        add("SA_PATTERN_CTRL", 0xC20, SHADOW, 0xFF03, table_path=True)
+        add("SA_PATTERN_RANGE", 0xC24, SHADOW, 0x1FF0FFF, table_path=True)
     return regs
-
-
-REGISTERS = _build_registers()
-REG_BY_ADDR = {r.addr: r for r in REGISTERS}
-
-
-REG_BY_NAME = {(r.name, r.index): r.addr for r in REGISTERS}
-
-
-def reg_addr(name, index=None):
-    return REG_BY_NAME[(name, index)]
 
 
 # TABLES
@@ -145,31 +141,89 @@ class TableSpec:
         self.readonly = readonly
 
 
-TABLES = [
-    TableSpec("TERM_SELECT", 0x10000, TERMS * 8, 0x1FF, GRP_TERM_SELECT),
-    TableSpec("TERM_TABLE", 0x20000, TERMS * 32, 0xFF, GRP_TERM_TABLE),
-    TableSpec("ITEM_TERMS", 0x30000, ITEMS, 0xFFFFFFFF, GRP_ITEM),
-    TableSpec("ITEM_ENABLE", 0x31000, ITEMS, 0xF, GRP_ITEM),
-    TableSpec("ITEM_BGMASK", 0x32000, ITEMS, 0xFFFF, GRP_ITEM),
-    TableSpec("ITEM_OUTPUT", 0x33000, ITEMS, 0xFF07, GRP_ITEM),
-    TableSpec("ITEM_PRESCALE", 0x34000, ITEMS, 0xFFFFFFFF, GRP_PRESCALE),
-    TableSpec("ITEM_PSMODE", 0x35000, ITEMS, 0x1, GRP_PRESCALE),
-    TableSpec("ITEM_CUT", 0x36000, ITEMS, 0x1FFFFFF, GRP_PRESCALE, readonly=True),
-    TableSpec("BUNCH_GROUP", 0x40000, ORBIT, 0xFFFF, GRP_BUNCH_GROUP),
-]
-TABLE_BY_NAME = {t.name: t for t in TABLES}
+def _build_tables(build):
+    tables = [
+        TableSpec("TERM_SELECT", 0x10000, build.terms * 8, 0x1FF, GRP_TERM_SELECT),
+        TableSpec("TERM_TABLE", 0x20000, build.terms * 32, 0xFF, GRP_TERM_TABLE),
+        TableSpec("ITEM_TERMS", 0x30000, build.items, 0xFFFFFFFF, GRP_ITEM),
+        TableSpec("ITEM_ENABLE", 0x31000, build.items, 0xF, GRP_ITEM),
+        TableSpec("ITEM_BGMASK", 0x32000, build.items, 0xFFFF, GRP_ITEM),
+        TableSpec("ITEM_OUTPUT", 0x33000, build.items, 0xFF07, GRP_ITEM),
+        TableSpec("ITEM_PRESCALE", 0x34000, build.items, 0xFFFFFFFF, GRP_PRESCALE),
+        TableSpec("ITEM_PSMODE", 0x35000, build.items, 0x1, GRP_PRESCALE),
+        TableSpec("ITEM_CUT", 0x36000, build.items, 0x1FFFFFF, GRP_PRESCALE, readonly=True),
+        TableSpec("BUNCH_GROUP", 0x40000, build.orbit, 0xFFFF, GRP_BUNCH_GROUP),
+    ]
+    if build.standalone:
+        # The pattern table swaps with the REGS group.
+        tables.append(TableSpec("PATTERN", 0x50000, PATTERN_ENTRIES * build.in_ports,
+                                0xFFFFFFFF, GRP_REGS))
+    return tables
 
 
-def decode(addr):
-    """Return ('reg', Reg) or ('table', TableSpec, entry) or None for unmapped."""
-    addr &= 0xFFFFC
-    reg = REG_BY_ADDR.get(addr)
-    if reg is not None:
-        return ("reg", reg)
-    for t in TABLES:
-        if t.base <= addr < t.base + 4 * t.entries:
-            return ("table", t, (addr - t.base) >> 2)
-    return None
+# BUILDS
+class Build:
+    """Sizes of one build, with its register map and tables."""
+
+    def __init__(self, name, items, terms, parts, in_ports, tw_ports, orbit, standalone,
+                 drain_limit):
+        self.name = name
+        self.items = items
+        self.terms = terms
+        self.parts = parts
+        self.in_ports = in_ports
+        self.tw_ports = tw_ports
+        self.orbit = orbit
+        self.standalone = standalone
+        self.lanes = items // 8
+        self.drain_limit = drain_limit  # crossings from the set changeover to the drain end
+        self.build_value = ((items & 0xFFF) | parts << 12 | tw_ports << 16 | in_ports << 24
+                            | int(standalone) << 28)
+        self.registers = _build_registers(self)
+        self.reg_by_addr = {r.addr: r for r in self.registers}
+        self.reg_by_name = {(r.name, r.index): r.addr for r in self.registers}
+        self.tables = _build_tables(self)
+        self.table_by_name = {t.name: t for t in self.tables}
+        self.table_groups = tuple(sorted(set(t.group for t in self.tables
+                                             if t.name != "ITEM_CUT")))
+
+    def reg_addr(self, name, index=None):
+        return self.reg_by_name[(name, index)]
+
+    def decode(self, addr):
+        """Return ('reg', Reg) or ('table', TableSpec, entry) or None for unmapped."""
+        addr &= 0xFFFFC
+        reg = self.reg_by_addr.get(addr)
+        if reg is not None:
+            return ("reg", reg)
+        for t in self.tables:
+            if t.base <= addr < t.base + 4 * t.entries:
+                return ("table", t, (addr - t.base) >> 2)
+        return None
+
+
+CENTRAL = Build("central", items=1024, terms=256, parts=4, in_ports=12, tw_ports=32, orbit=3564,
+                standalone=False, drain_limit=240)
+STANDALONE = Build("standalone", items=256, terms=256, parts=1, in_ports=8, tw_ports=8,
+                   orbit=3564, standalone=True, drain_limit=71)
+BUILDS = {b.name: b for b in (CENTRAL, STANDALONE)}
+
+# The central build, for code that does not ask for a build
+ORBIT = CENTRAL.orbit
+ITEMS = CENTRAL.items
+TERMS = CENTRAL.terms
+PARTS = CENTRAL.parts
+IN_PORTS = CENTRAL.in_ports
+TW_PORTS = CENTRAL.tw_ports
+LANES = CENTRAL.lanes
+BUILD_VALUE = CENTRAL.build_value
+REGISTERS = CENTRAL.registers
+REG_BY_ADDR = CENTRAL.reg_by_addr
+TABLES = CENTRAL.tables
+TABLE_BY_NAME = CENTRAL.table_by_name
+TABLE_GROUPS = CENTRAL.table_groups
+reg_addr = CENTRAL.reg_addr
+decode = CENTRAL.decode
 
 
 def cut_of(q):
@@ -183,18 +237,19 @@ def cut_of(q):
 class Banks:
     """Both banks of every table, with a known flag per entry (power-up contents are unknown)."""
 
-    def __init__(self):
+    def __init__(self, build=CENTRAL):
+        self.build = build
         self.data = {}
         self.known = {}
-        for t in TABLES:
+        for t in build.tables:
             if t.name == "ITEM_CUT":
                 continue
             self.data[t.name] = np.zeros((2, t.entries), dtype=np.uint32)
             self.known[t.name] = np.zeros((2, t.entries), dtype=bool)
-        self.active = {g: 0 for g in TABLE_GROUPS}
+        self.active = {g: 0 for g in build.table_groups}
 
     def core_reset(self):
-        self.active = {g: 0 for g in TABLE_GROUPS}
+        self.active = {g: 0 for g in self.build.table_groups}
         for name in ("ITEM_ENABLE", "ITEM_PRESCALE"):
             self.data[name][:] = 0
             self.known[name][:] = True
@@ -227,7 +282,7 @@ class Banks:
         self.active[group] = 1 - self.active[group]
 
     def active_copy(self, name):
-        spec = TABLE_BY_NAME[name]
+        spec = self.build.table_by_name[name]
         bank = self.active[spec.group]
         return self.data[name][bank].copy(), self.known[name][bank].copy()
 
@@ -235,19 +290,22 @@ class Banks:
 class RegFile:
     """Plain registers, and the shadow and active copies of the S registers."""
 
-    def __init__(self):
+    def __init__(self, build=CENTRAL):
+        self.build = build
         self.reset()
 
     def reset(self):
         self.value = {}
         self.active = {}
-        for r in REGISTERS:
+        for r in self.build.registers:
             if r.kind in (RW, SHADOW, W1C, W1S):
                 self.value[r.addr] = r.reset
             if r.kind == SHADOW:
                 self.active[r.addr] = r.reset
 
     def write(self, reg, data, strb):
+        if reg.table_path:
+            strb = 0xF
         bytemask = 0
         for b in range(4):
             if strb >> b & 1:
@@ -265,11 +323,11 @@ class RegFile:
 
     def copy_to_active(self, group):
         for addr in self.active:
-            if REG_BY_ADDR[addr].group == group:
+            if self.build.reg_by_addr[addr].group == group:
                 self.active[addr] = self.value[addr]
 
     def get(self, name, index=None):
-        return self.value[reg_addr(name, index)]
+        return self.value[self.build.reg_addr(name, index)]
 
     def get_active(self, name, index=None):
-        return self.active[reg_addr(name, index)]
+        return self.active[self.build.reg_addr(name, index)]

@@ -24,6 +24,8 @@ FIRST_NUMBER = ORBIT - 40  # crossing number of the clock recovery at the phase 
 class Bench:
     """Writes a stimulus log the way the testbench does, crossing by crossing."""
 
+    sizes = rm.CENTRAL
+
     def __init__(self, orbits=3, first_number=FIRST_NUMBER):
         self.first_number = first_number
         self.crossings = (ORBIT - first_number) + orbits * ORBIT
@@ -34,8 +36,15 @@ class Bench:
         self.words = {}  # (crossing, port) -> (data, phase, tag_delta, parity_flip)
         self.default_words = True
         self.host_time = T0 + 15
-        self.delay = [0] * rm.IN_PORTS
-        self.tag_offset = [0] * rm.IN_PORTS
+        self.delay = [0] * self.sizes.in_ports
+        self.tag_offset = [0] * self.sizes.in_ports
+        self.local_orbit = True
+
+    def head_lines(self):
+        return []
+
+    def extra_lines(self, last_number):
+        return []
 
     # TIME
     def cycle(self, k, phase=0):
@@ -70,10 +79,10 @@ class Bench:
         self.lines.append("RD %d %d %05x %08x %d" % (at - 3, at, addr, data, resp))
 
     def reg(self, name, value, index=None, at=None):
-        return self.write(rm.reg_addr(name, index), value, at)
+        return self.write(self.sizes.reg_addr(name, index), value, at)
 
     def table(self, name, entry, value, at=None):
-        return self.write(rm.TABLE_BY_NAME[name].base + 4 * entry, value, at)
+        return self.write(self.sizes.table_by_name[name].base + 4 * entry, value, at)
 
     def busy(self, cycle, value):
         self.lines.append("B %d %x" % (cycle, value))
@@ -113,9 +122,10 @@ class Bench:
         for k in range(self.crossings):
             tp = self.cycle(k)
             lines.append("S %d" % tp)
-            if (xb == 0 and k not in self.missing_pulse) or k in self.extra_pulse:
+            if (xb == 0 and k not in self.missing_pulse and self.local_orbit) \
+                    or k in self.extra_pulse:
                 lines.append("O %d" % tp)
-            for p in range(rm.IN_PORTS):
+            for p in range(self.sizes.in_ports):
                 if (k, p) in self.words:
                     data, phase, tag_delta, parity_flip = self.words[(k, p)]
                 elif self.default_words:
@@ -128,8 +138,10 @@ class Bench:
                 par = (bin(data).count("1") + bin(tag).count("1") + parity_flip) & 1
                 lines.append("I %d %d %08x %03x %d" % (tp + phase, p, data, tag, par))
             xb = (xb + 1) % ORBIT
+        lines.extend(self.extra_lines(xb))
         lines.append("END %d" % self.cycle(self.crossings))
         lines.sort(key=lambda s: int(s.split()[1]))
+        lines = self.head_lines() + lines
         stim = os.path.join(directory, "stim.log")
         with open(stim, "w") as f:
             f.write("\n".join(lines) + "\n")
@@ -147,8 +159,9 @@ def run_model(bench, out_words=None, irq=((0, 0),), extra=()):
         for line in extra:
             f.write(line + "\n")
         if out_words is not None:
+            digits = 4 * bench.sizes.tw_ports
             for cycle, value in out_words:
-                f.write("TW %d %0128x\n" % (cycle, value))
+                f.write("TW %d %0*x\n" % (cycle, digits, value))
     st = gm.parse_logs(stim, out)
     model = gm.Model(st)
     model.run()
@@ -164,7 +177,7 @@ def expected_log(model):
     out = []
     for c in range(1, model.K):
         value = 0
-        for r in range(rm.TW_PORTS):
+        for r in range(model.b.tw_ports):
             value |= int(words[c, r]) << (16 * r)
         out.append((model.t0 + 10 * c, value))
     return out
@@ -805,6 +818,365 @@ class ModelTests(unittest.TestCase):
         self.assertIn("port 9", bad.stdout)
         self.assertIn("l1a 0->1", bad.stdout)
         self.assertIn("unparsed line", bad.stdout)
+
+
+class StandaloneBench(Bench):
+    """The stand-alone build, with upstream timing words by local crossing."""
+
+    sizes = rm.STANDALONE
+
+    def __init__(self, orbits=3, first_number=FIRST_NUMBER):
+        super().__init__(orbits, first_number)
+        self.upstream = {}  # crossing -> [(phase, data)]
+
+    def head_lines(self):
+        return ["BUILD standalone"]
+
+    def up(self, k, data, phase=4):
+        self.upstream.setdefault(k, []).append((phase, data))
+
+    def upstream_processor(self, first, last, number_of, bcr_at, l1a=None):
+        """Words of local events first to last-1 from an upstream processor that numbers event
+        k as number_of(k) and sends BCR on bcr_at; l1a maps events to their upstream word."""
+        l1a = l1a or {}
+        for k in range(first, last):
+            data = l1a.get(k, 0)
+            if number_of(k) == bcr_at:
+                data |= 1 << 11
+            self.up(k + 1, data)
+
+    def extra_lines(self, last_number):
+        lines = ["U 0 0 0000"]
+        cycles = sorted((self.cycle(k, phase), data) for k, words in self.upstream.items()
+                        for phase, data in words)
+        for n, (c, data) in enumerate(cycles):
+            lines.append("U %d 1 %04x" % (c, data))
+            if n + 1 == len(cycles) or cycles[n + 1][0] != c + 1:
+                lines.append("U %d 0 0000" % (c + 1))
+        return lines
+
+
+def busy_out_lines(changes):
+    return ["BO %d %s" % (c, v) for c, v in changes]
+
+
+RESET_ONLY = busy_out_lines([(0, "x"), (1, 1), (T0 + 2, 0)])
+
+
+def decision_cycle(n):
+    """Cycle of the decision of event n (phase 9 of local crossing n + 2)."""
+    return T0 + 10 * (n + 2) + 9
+
+
+def lock_edge(n):
+    """Cycle in which busy_out follows the upstream lock after the word of event n."""
+    return T0 + 10 * (n + 2) + 3
+
+
+class StandaloneTests(unittest.TestCase):
+    # Upstream numbering: local event k is upstream crossing k - 40, BCR on upstream crossing 10.
+    B = 10
+    N1 = 50  # first BCR word: the crossing counter is not locked yet
+    LOCK = 50 + ORBIT - 10  # its pulse locks the crossing counter
+    N2 = 50 + ORBIT  # second BCR word: the upstream lock
+
+    def slave_bench(self, l1a, gaps=(), extra_words=()):
+        b = StandaloneBench(orbits=3)
+        b.local_orbit = False
+        b.reg("SA_CTRL", 1)
+        b.reg("SA_UPSTREAM", self.B)
+        words = dict(l1a)
+        b.upstream_processor(0, b.crossings - 1, lambda k: (k - 40) % ORBIT, self.B, words)
+        for k in gaps:
+            del b.upstream[k + 1]
+        for k, data in extra_words:
+            b.up(k + 1, data, phase=7)
+        return b
+
+    def test_build_register_and_unmapped_addresses(self):
+        self.assertEqual(rm.STANDALONE.build_value, 256 | 1 << 12 | 8 << 16 | 8 << 24 | 1 << 28)
+        self.assertIsNone(rm.CENTRAL.decode(0xC00))
+        self.assertIsNone(rm.STANDALONE.decode(0xC18))
+        self.assertIsNone(rm.STANDALONE.decode(0x52000))
+        self.assertEqual(rm.STANDALONE.decode(0x51FFC)[2], 255 * 8 + 7)
+        self.assertIsNone(rm.STANDALONE.decode(0x30000 + 4 * 256))
+        b = StandaloneBench(orbits=1)
+        b.read(0x004, rm.STANDALONE.build_value, at=b.cycle(3))
+        b.read(0xC08, 0x5010, at=b.cycle(5))
+        b.read(0xC18, 0, at=b.cycle(7), resp=2)
+        b.write(0xC04, 0x00000ABC, strb=0x1)
+        b.read(0xC04, 0xABC, at=b.cycle(12))
+        m, _, _ = run_model(b, extra=busy_out_lines([(0, "x"), (1, 1), (T0 + 2, 0)]))
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.mismatches, [])
+
+        b = Bench(orbits=1)
+        b.read(0xC00, 0, at=b.cycle(3))
+        m, _, _ = run_model(b)
+        self.assertTrue(any("0x00c00" in e for e in errors(m)))
+
+    def test_log_lines_that_do_not_fit_the_build(self):
+        b = StandaloneBench(orbits=1)
+        b.lines += ["I %d 8 00000000 000 0" % b.cycle(5), "B %d 100" % b.cycle(5),
+                    "C %d 1000000" % b.cycle(5)]
+        m, _, _ = run_model(b, out_words=[(b.cycle(2), 0)],
+                            extra=["TW %d %0128x" % (b.cycle(3), 0)])
+        bad = [e for e in m.errors if e.startswith("unparsed line")]
+        self.assertEqual(len(bad), 4)
+        b = Bench(orbits=1)
+        b.lines.append("U %d 1 0800" % b.cycle(4))
+        m, _, _ = run_model(b)
+        self.assertEqual(len([e for e in m.errors if e.startswith("unparsed line")]), 1)
+        directory = tempfile.mkdtemp(dir=SCRATCH)
+        with open(os.path.join(directory, "stim.log"), "w") as f:
+            f.write("BUILD formal\nRST 0 0\nEND 10\n")
+        with open(os.path.join(directory, "out.log"), "w") as f:
+            f.write("")
+        st = gm.parse_logs(os.path.join(directory, "stim.log"), os.path.join(directory, "out.log"))
+        m = gm.Model(st)
+        m.run()
+        self.assertIn("unknown build line: BUILD formal", m.errors)
+
+    def test_pattern_generator_replaces_chosen_ports(self):
+        b = StandaloneBench(orbits=3)
+        for k in range(b.crossings):
+            b.word(k, 1, 1)
+            b.word(k, 2, 1)
+
+        def setup(b):
+            b.simple_item(0, 0, 32, 0)  # port 1 bit 0
+            b.simple_item(1, 1, 64, 0, ttype=2)  # port 2 bit 0
+            for k, value in enumerate((1, 0, 1)):
+                b.table("PATTERN", 8 * k + 1, value)
+            b.reg("SA_PATTERN_CTRL", 1 | 1 << 9)
+            b.reg("SA_PATTERN_RANGE", 100 | 3 << 16)
+        configure_and_swap(b, setup)
+        m, _, _ = run_model(b, extra=RESET_ONLY)
+        self.assertEqual(errors(m), [])
+        words = m.expected_words()
+        for orbit in (1, 2):
+            base = b.event_crossing(orbit, 0)
+            span = range(base + 8, min(base + 8 + ORBIT, m.K))
+            port1 = [c - 8 - base for c in span if words[c, 0] & 1 << 3]
+            self.assertEqual(port1, [100, 102])
+            self.assertTrue(all(words[c, 0] & 1 << 4 for c in span))
+        # before the swap the aligner words of port 1 fire the item on every event
+        early = b.event_crossing(0, 2000)
+        self.assertTrue(m.inputs[early, 32])
+        self.assertFalse(m.inputs[b.event_crossing(1, 101), 32])
+        self.assertTrue(m.inputs[b.event_crossing(1, 102), 32])
+
+    def test_pattern_loop_restarts_at_the_start_crossing(self):
+        b = StandaloneBench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 32 * 3 + 5, 0)  # port 3 bit 5
+            b.table("PATTERN", 8 * 0 + 3, 1 << 5)
+            b.table("PATTERN", 8 * 1 + 3, 0)
+            b.table("PATTERN", 8 * 2 + 3, 1 << 5)
+            b.reg("SA_PATTERN_CTRL", 1 | 2 | 1 << 11)
+            b.reg("SA_PATTERN_RANGE", 3560 | 3 << 16)
+        configure_and_swap(b, setup)
+        m, _, _ = run_model(b, extra=RESET_ONLY)
+        self.assertEqual(errors(m), [])
+        bit = 32 * 3 + 5
+        first = b.event_crossing(1, 0)
+        # the block starts idle and the generator first runs at crossing 3560
+        fired = np.nonzero(m.inputs[first:first + ORBIT, bit])[0].tolist()
+        self.assertEqual(fired, [3560, 3562, 3563])
+        # entries 0, 1, 2 repeat across the orbit wrap and are cut short at 3560
+        second = b.event_crossing(2, 0)
+        fired = np.nonzero(m.inputs[second:second + ORBIT, bit])[0].tolist()
+        expect = [x for x in range(3560) if (x + 4) % 3 != 1] + [3560, 3562, 3563]
+        self.assertEqual(fired, expect)
+
+    def test_slave_decision_lock_and_busy_out(self):
+        B, N1, LOCK, N2 = self.B, self.N1, self.LOCK, self.N2
+        l1a = {40: 1, LOCK + 6: 1 | 0x12 << 3, N2: 1 | 0x21 << 3, N2 + 100: 1 | 0x5A << 3,
+               N2 + 200: 1 | 1 << 12}
+        b = self.slave_bench(l1a)
+        write_time = b.cycle(1, 5)  # the first host write: SA_CTRL
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (write_time, 1), (lock_edge(N2), 0)]
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertEqual(m.lock, LOCK)
+        self.assertEqual(int(m.x[N2]), B)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.mismatches, [])
+        words = m.expected_words()
+        self.assertEqual(l1a_crossings(m), [N2 + 8, N2 + 108, N2 + 208])
+        self.assertEqual(words[N2 + 8, 5], 1 | 0x21 << 3 | 1 << 11)
+        self.assertEqual(words[N2 + 108, 7], 1 | 0x5A << 3)
+        self.assertEqual(words[N2 + 208, 0], 1 | 1 << 12)
+        self.assertEqual(int(m.l1id_hist[N2 + 200, 0]), 1 << 24 | 1)
+        self.assertEqual(int(m.sa_counts["dropped"].sum()), 2)
+        self.assertEqual(int(m.l1a[:, 0].sum()), 3)
+
+        # busy_out falls exactly one cycle after phase 2 of crossing N2 + 2
+        late = changes[:-1] + [(lock_edge(N2) + 1, 0)]
+        m, _, _ = run_model(b, extra=busy_out_lines(late))
+        self.assertEqual(len(m.mismatches), 1)
+        self.assertIn("busy_out cycles %d to %d: expected 0 seen 1"
+                      % (lock_edge(N2), lock_edge(N2)), m.mismatches[0])
+        early = changes[:-1] + [(lock_edge(N2) - 1, 0)]
+        m, _, _ = run_model(b, extra=busy_out_lines(early))
+        self.assertEqual(len(m.mismatches), 1)
+
+        # the mode write before the crossing lock shows with its response, not a cycle later
+        for rise in (write_time - 1, write_time + 1):
+            shifted = changes[:3] + [(rise, 1)] + changes[4:]
+            m, _, _ = run_model(b, extra=busy_out_lines(shifted))
+            self.assertEqual(len(m.mismatches), 1)
+
+    def test_slave_local_veto_counted_but_not_stopping(self):
+        N2, LOCK = self.N2, self.LOCK
+        m0 = LOCK + ORBIT + 300
+        b = self.slave_bench({m0: 1, m0 + 2: 1 | 3 << 3})
+
+        def setup(b):
+            b.reg("PART_DEADTIME", 5, index=0)
+            b.swap(1)
+        setup(b)
+        b.reg("LB_CMD", 2, at=b.cycle(LOCK + ORBIT + 20))
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (b.cycle(1, 5), 1),
+                   (lock_edge(N2), 0), (decision_cycle(m0 + 1) + 2, 1),
+                   (decision_cycle(m0 + 8) + 2, 0)]
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.mismatches, [])
+        self.assertEqual(l1a_crossings(m), [m0 + 8, m0 + 10])
+        vetoed = np.nonzero(m.veto_src[:, 0, 2])[0].tolist()
+        self.assertEqual(vetoed, list(range(m0 + 1, m0 + 8)))
+        self.assertTrue(m.tav[m0 + 2].sum() == 0)  # no item fires
+        self.assertEqual(m.blocks[1].start, LOCK + ORBIT)
+
+    def test_missing_and_malformed_words(self):
+        N2, B = self.N2, self.B
+        bad_bcr = N2 + 400
+        missing = N2 + ORBIT + 500
+        l1a = {N2 + 300: 1 | 0x11 << 3, N2 + 320: 3 << 3 | 1 << 11, bad_bcr: 1 << 11,
+               N2 + 450: 1, N2 + ORBIT + 550: 1, N2 + ORBIT + 10: 1}
+        b = self.slave_bench(l1a, gaps=[missing], extra_words=[(N2 + 300, 0x0801)])
+        late = b.event_crossing(0, 0) + 2 * ORBIT + 2000
+        b.read(0xC0C, 0x50F, at=b.cycle(late, 3))
+        b.read(0xC10, 2 << 16 | 1, at=b.cycle(late + 2, 3))
+        b.read(0xC14, 2, at=b.cycle(late + 4, 3))
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (b.cycle(1, 5), 1),
+                   (lock_edge(N2), 0), (lock_edge(bad_bcr), 1),
+                   (lock_edge(N2 + ORBIT), 0), (lock_edge(missing), 1)]
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.mismatches, [])
+        self.assertEqual(l1a_crossings(m), [N2 + 308, N2 + ORBIT + 18])
+        self.assertEqual(m.expected_words()[N2 + 308, 0], 1 | 0x11 << 3)
+        self.assertEqual(int(m.sa_counts["missing"].sum()), 1)
+        self.assertEqual(int(m.sa_counts["malformed"].sum()), 2)
+        self.assertEqual(int(m.sa_counts["dropped"].sum()), 2)  # one after each loss
+        self.assertEqual(m.cover.get("upstream_lock_lost"), 2)
+        # the wrong BCR's pulse is an early orbit at crossing 400; the ignored word makes none
+        self.assertEqual(m.cover.get("early_orbits"), 1)
+
+        b.read(0xC14, 3, at=b.cycle(late + 6, 3))
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertTrue(any("SA_UP_DROPPED" in e for e in errors(m)))
+
+    def test_threshold_busy_and_lost_records(self):
+        b = StandaloneBench(orbits=2)
+        first = b.crossings - 36
+        for k in range(first - 1, first + 16):
+            b.word(k, 0, 1)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("RO_CTRL", 1 << 4)
+            b.reg("SA_BUSY_THRESH", 2)
+        configure_and_swap(b, setup)
+        rise = T0 + 10 * (first + 14 + 3) + 4  # counted from phase 3, busy_out a cycle later
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (rise, 1)]
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.mismatches, [])
+        s = m.periphery.state
+        self.assertEqual(len(s.kept), 16)
+        self.assertEqual([r.k for r in s.drops], [first + 16])
+        self.assertEqual(len(m.status_sets[gm.ST_READOUT_OVERFLOW]), 1)
+        # with the reset thresholds the first queued record raises busy_out
+        b.reg("SA_BUSY_THRESH", 0x5010)
+        rise = T0 + 10 * (first + 3) + 4
+        m, _, _ = run_model(b, extra=busy_out_lines([(0, "x"), (1, 1), (T0 + 2, 0), (rise, 1)]))
+        self.assertEqual(m.mismatches, [])
+
+    def test_calibration_on_an_absent_partition(self):
+        b = StandaloneBench(orbits=3)
+
+        def setup(b):
+            b.simple_item(0, 0, 390, 0)
+            b.simple_item(1, 1, 391, 0)
+            b.all_bunch_groups(lambda n: 1 | (1 << 15 if n in (1000, 1001) else 0))
+            b.reg("CAL_CTRL", 15 | 1 << 8)
+            b.reg("CAL_TURN", 1)
+            b.reg("CAL_ENABLE", 1 << 2 | 1 << 5)
+            b.reg("PORT_PARTITION", 1 << 4, index=0)
+        configure_and_swap(b, setup, bunch_groups=False)
+        base = b.event_crossing(1, 990)
+        b.cal(b.cycle(base, 4), 5 << 6 | 3 << 15)
+        m, _, _ = run_model(b, extra=RESET_ONLY)
+        self.assertEqual(errors(m), [])
+        # requester 2 sits on partition 1, which the build does not have
+        first, second = b.event_crossing(1, 1000), b.event_crossing(1, 1001)
+        self.assertEqual(m.cal_type[first, 2], 5)
+        self.assertEqual(m.cal_type[second, 5], 3)
+        self.assertEqual(m.expected_words()[first + 8, 2] >> 13, 5)
+        self.assertEqual(np.nonzero(m.inputs[:, 390])[0].tolist(), [second])
+        self.assertFalse(m.inputs[:, 391:394].any())
+        self.assertEqual(np.nonzero(m.tbp[:, 0])[0].tolist(), [second])
+        self.assertFalse(m.tbp[:, 1].any())
+
+    def test_busy_out_follows_a_mode_change_from_phase_2(self):
+        b = StandaloneBench(orbits=3)
+        b.host_time = b.cycle(b.event_crossing(0, 100))
+        b.reg("SA_CTRL", 1)
+        b.swap()
+        b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(1, 20)))
+        m, _, _ = run_model(b, extra=RESET_ONLY)
+        first = m.blocks[1].start
+        self.assertFalse(m.slave_at[first - 1])
+        self.assertTrue(m.slave_at[first])
+        # no upstream words, so slave mode is never locked
+        rise = T0 + 10 * first + 3
+        for shift, count in ((0, 0), (-1, 1), (1, 1)):
+            lines = RESET_ONLY + busy_out_lines([(rise + shift, 1)])
+            m, _, _ = run_model(b, extra=lines)
+            self.assertEqual(len(m.mismatches), count)
+
+    def test_threshold_write_shows_a_cycle_after_its_response(self):
+        b = StandaloneBench(orbits=2)
+        first = b.crossings - 300
+        b.word(first - 1, 0, 1)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("RO_CTRL", 1 << 4)
+        configure_and_swap(b, setup)
+        written = b.reg("SA_BUSY_THRESH", 0, at=b.cycle(first + 20, 5))
+        m, _, _ = run_model(b, extra=RESET_ONLY)
+        self.assertEqual(len(m.periphery.state.kept), 1)
+        start, level, _ = m.bo_expected[0]
+        rise = T0 + 10 * (first + 3) + 4
+        self.assertEqual(level[rise - 1 - start], 0)
+        self.assertTrue(level[rise - start:written + 1 - start].all())
+        # no slot threshold, so the record that waits past 80 crossings raises nothing
+        self.assertFalse(level[written + 1 - start:].any())
+
+    def test_busy_out_through_a_core_reset(self):
+        b = StandaloneBench(orbits=1)
+        low = T0 + 10 * 2000 + 3
+        b.lines += ["RST %d 0" % low, "RST %d 1" % (low + 20)]
+        relock = T0 + 10 * 2003
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (low + 1, 1), (relock + 2, 0)]
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertEqual(m.mismatches, [])
+        m, _, _ = run_model(b, extra=busy_out_lines(changes[:-1] + [(relock + 1, 0)]))
+        self.assertEqual(len(m.mismatches), 1)
 
 
 if __name__ == "__main__":
