@@ -66,11 +66,14 @@ module gctp_aligner_chk #(
   else $error("write pointer moved outside phase 9");
 
   // COUNTERS
+  // The counts of all ports sit in one signal outside the generate loop, because Verilator gives
+  // $past of a signal declared inside the loop the value of the first iteration.
+  logic [64*IN_PORTS-1:0] counts_all;
+
   genvar p;
   generate
     for (p = 0; p < IN_PORTS; p++) begin : g_port
-      logic [63:0] counts;
-      assign counts = {
+      assign counts_all[64*p+:64] = {
         st_overruns[16*p+:16],
         st_missing_words[16*p+:16],
         st_parity_errors[16*p+:16],
@@ -79,23 +82,23 @@ module gctp_aligner_chk #(
       for (genvar k = 0; k < 4; k++) begin : g_count
         a_count_step :
         assert property (disable iff (!rst_n || reset_seen || after_reset)
-                         counts[16*k+:16] == $past(
-            counts[16*k+:16]
-        ) || counts[16*k+:16] == $past(
-            counts[16*k+:16]
+                         counts_all[64*p+16*k+:16] == $past(
+            counts_all[64*p+16*k+:16]
+        ) || counts_all[64*p+16*k+:16] == $past(
+            counts_all[64*p+16*k+:16]
         ) + 16'd1)
         else $error("port %0d counter %0d jumped", p, k);
 
         a_count_saturate :
         assert property (disable iff (!rst_n || reset_seen || after_reset) $past(
-            counts[16*k+:16]
-        ) == 16'hFFFF |-> counts[16*k+:16] == 16'hFFFF)
+            counts_all[64*p+16*k+:16]
+        ) == 16'hFFFF |-> counts_all[64*p+16*k+:16] == 16'hFFFF)
         else $error("port %0d counter %0d wrapped", p, k);
 
         a_count_flags :
         assert property (disable iff (!rst_n || reset_seen || after_reset)
-                         counts[16*k+:16] != $past(
-            counts[16*k+:16]
+                         counts_all[64*p+16*k+:16] != $past(
+            counts_all[64*p+16*k+:16]
         ) |-> ev_port_error[p])
         else $error("port %0d counted an error without the error pulse", p);
       end

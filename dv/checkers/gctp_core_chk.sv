@@ -6,7 +6,8 @@ module gctp_core_chk #(
     parameter int TW_PORTS = 32,
     parameter int ORBIT = 3564,
     parameter int BUCKET_HISTORY = 32,  // limits above this are not checked
-    parameter int ALIGN_HISTORY = 64  // delays from this up are not checked
+    parameter int ALIGN_HISTORY = 64,  // delays from this up are not checked
+    parameter int STANDALONE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,11 @@ module gctp_core_chk #(
     input logic blk_first,
     input logic [6:0] blk_swap,
     input logic host_hold,
+    input logic host_write,
+    input logic [17:0] host_addr,
+    input logic [31:0] host_wdata,
+    input logic [1:0] sa_host_ack,
+    input logic [1:0] sa_host_err,
 
     // PORTS
     input logic [IN_PORTS-1:0] s_in_valid,
@@ -31,6 +37,7 @@ module gctp_core_chk #(
     input logic [16*TW_PORTS-1:0] m_tw_data,
 
     // TRIGGER PATH
+    input logic [383:0] align_raw,
     input logic [383:0] align_bits,
     input logic [399:0] in_bits,
     input logic [399:0] matrix_sources,
@@ -48,6 +55,11 @@ module gctp_core_chk #(
     input logic [PARTS-1:0] res_tap_or,
     input logic [PARTS-1:0] res_veto,
     input logic [7*PARTS-1:0] res_veto_src,
+
+    // SLAVE MODE
+    input logic slave_dec_active,
+    input logic slave_dec_l1a,
+    input logic [7:0] slave_dec_ttype,
 
     // SHADOW REGISTERS
     input logic [6*IN_PORTS-1:0] cfg_align_delay,
@@ -175,6 +187,33 @@ module gctp_core_chk #(
   assign item_watch = '1;
 `endif
 
+  // SLAVE DECISIONS
+  // The slave interface holds the decision of event c-2 in phase 9 of crossing c, one crossing
+  // ahead of the results. The stand-alone build has one partition, and slave mode decides it.
+  logic slave_event_reg;  // event on the results is in slave mode
+  logic slave_l1a_reg;
+  logic [7:0] slave_ttype_reg;
+  logic [PARTS-1:0] slave_part;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slave_event_reg <= 1'b0;
+      slave_l1a_reg   <= 1'b0;
+      slave_ttype_reg <= 8'd0;
+    end else if (xend) begin
+      slave_event_reg <= slave_dec_active;
+      slave_l1a_reg   <= slave_dec_l1a;
+      slave_ttype_reg <= slave_dec_ttype;
+    end
+  end
+
+  always_comb begin
+    slave_part = '0;
+    if (STANDALONE != 0) slave_part[0] = slave_event_reg;
+  end
+
+  wire slave_any = slave_part != '0;
+
   // STREAMS: TBP, TAP, TAV
   // Slot 0 of event n leaves in local crossing n+1 on the TBP and TAP streams and in n+3 on TAV.
   wire [STREAMS-1:0] st_valid = {tav_valid, tap_valid, tbp_valid};
@@ -299,19 +338,29 @@ module gctp_core_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       !tav_ready || (st_vector[2] & ~tbp_of_tav) == '0);
 
-  // The last TAV beat of event n is in local crossing n+3, where the results of n are held: some
-  // item is TAV exactly when some partition has an L1A.
+  // The last TAV beat of event n is in local crossing n+3, where the results of n are held. In
+  // local mode some item is TAV exactly when some partition has an L1A.
   a_p1_tav_needs_l1a :
   assert property (@(posedge clk) disable iff (checks_off)
       !(st_done[2] && st_any[2]) || res_l1a != '0);
 
   a_p1_l1a_has_tav :
   assert property (@(posedge clk) disable iff (checks_off)
-      !(st_done[2] && res_l1a != '0) || st_any[2]);
+      !(st_done[2] && res_l1a != '0 && !slave_any) || st_any[2]);
 
   a_p1_tap_or_has_tap :
   assert property (@(posedge clk) disable iff (checks_off)
       !tav_ready || res_tap_or == '0 || tap_any_hist[tav_index]);
+
+  // In slave mode the L1A is the upstream one and TAV is TAP AND L1A, so some item is TAV exactly
+  // when a partition with an L1A has some TAP.
+  generate
+    if (STANDALONE != 0) begin : g_slave_tav
+      a_p1_slave_tav :
+      assert property (@(posedge clk) disable iff (checks_off)
+          !(st_done[2] && slave_any) || st_any[2] == ((res_l1a & res_tap_or) != '0));
+    end
+  endgenerate
 
   // DECISIONS
   // In the last phase of crossing c the results of event c-3 are held.
@@ -433,6 +482,7 @@ module gctp_core_chk #(
       wire [5:0] count = age_count[q];
       wire [AGE_W-1:0] since_last = ages[q][0];
       wire busy_expected = |(busy_sample_prev_reg & busy_mask_use[TW_PORTS*q+:TW_PORTS]);
+      wire local_event = decided_event && !slave_part[q];
 
       a_p2_l1a_only_for_events :
       assert property (@(posedge clk) disable iff (checks_off)
@@ -440,7 +490,7 @@ module gctp_core_chk #(
 
       a_p2_l1a_rule :
       assert property (@(posedge clk) disable iff (checks_off)
-          !(xend && decided_event) || res_l1a[q] == (res_tap_or[q] && !res_veto[q]));
+          !(xend && local_event) || res_l1a[q] == (res_tap_or[q] && !res_veto[q]));
 
       a_p2_veto_is_or :
       assert property (@(posedge clk) disable iff (checks_off)
@@ -458,9 +508,30 @@ module gctp_core_chk #(
 `else
       a_p2_deadtime :
       assert property (@(posedge clk) disable iff (checks_off)
-          !(xend && decided_event && res_l1a[q] && count != 6'd0) ||
+          !(xend && local_event && res_l1a[q] && count != 6'd0) ||
           since_last > {1'b0, deadtime});
 `endif
+
+      // SLAVE MODE
+      // The upstream L1A and trigger type are taken whatever the local veto. Dead-time and buckets
+      // count the upstream L1As, and their sources are still formed for the veto counters.
+      if (STANDALONE != 0) begin : g_slave
+        wire slave_event = decided_event && slave_part[q];
+
+        a_p2_slave_l1a :
+        assert property (@(posedge clk) disable iff (checks_off)
+            !(xend && slave_event) || res_l1a[q] == slave_l1a_reg);
+
+        a_p2_slave_ttype :
+        assert property (@(posedge clk) disable iff (checks_off)
+            !(xend && slave_event) ||
+            res_ttype[8*q+:8] == (slave_l1a_reg ? slave_ttype_reg : 8'd0));
+
+        a_p2_slave_deadtime :
+        assert property (@(posedge clk) disable iff (checks_off)
+            !(xend && slave_event) ||
+            src[GCTP_VETO_DEADTIME] == (since_last <= {1'b0, deadtime}));
+      end
 
       // The busy source is exactly the OR of the masked-in busy samples, so a masked-out input
       // never vetoes.
@@ -474,6 +545,8 @@ module gctp_core_chk #(
         wire selected = bucket_mask_use[4*q+b];
         wire checked = selected && limit != 6'd0 && window != 16'd0 && limit <= BUCKET_HISTORY;
         wire [AGE_W-1:0] nth_age = ages[q][limit-6'd1];
+        wire full = checked && count >= limit && nth_age < {1'b0, window};
+        wire unknown = selected && limit != 6'd0 && window != 16'd0 && limit > BUCKET_HISTORY;
 
         // An L1A at event n with N earlier L1As inside n-W+1 to n-1 would put N+1 in W events.
 `ifdef GCTP_CORE_CHK_SYMBOLIC
@@ -488,9 +561,28 @@ module gctp_core_chk #(
 `else
         a_p2_bucket :
         assert property (@(posedge clk) disable iff (checks_off)
-            !(xend && decided_event && res_l1a[q] && checked && count >= limit) ||
+            !(xend && local_event && res_l1a[q] && checked && count >= limit) ||
             nth_age >= {1'b0, window});
 `endif
+      end
+
+      if (STANDALONE != 0) begin : g_slave_bucket
+        wire slave_event = decided_event && slave_part[q];
+        logic [GCTP_BUCKETS-1:0] full_any;
+        logic [GCTP_BUCKETS-1:0] unknown_any;
+
+        for (genvar b = 0; b < GCTP_BUCKETS; b++) begin : g_collect
+          assign full_any[b] = g_bucket[b].full;
+          assign unknown_any[b] = g_bucket[b].unknown;
+        end
+
+        // A selected limit beyond the history can raise the source unseen by the checker.
+        wire bucket_expected = full_any != '0;
+        wire bucket_possible = bucket_expected || unknown_any != '0;
+
+        a_p2_slave_bucket :
+        assert property (@(posedge clk) disable iff (checks_off)
+            !(xend && slave_event) || (src[GCTP_VETO_BUCKET] ? bucket_possible : !bucket_expected));
       end
     end
   endgenerate
@@ -800,7 +892,8 @@ module gctp_core_chk #(
 
   // ALIGNER LATENCY
   // A word arriving in local crossing c is presented for event c+1+d, one word per crossing. Words
-  // are taken once the phase is locked, so not in the cycle of the first strobe.
+  // are taken once the phase is locked, so not in the cycle of the first strobe. The check reads
+  // the aligner's own output, which the pattern generator of the stand-alone build can replace.
   localparam int WORD_W = 1 + 32 + 12 + 1;
 
   logic [IN_PORTS-1:0] cap_valid_reg;
@@ -884,7 +977,101 @@ module gctp_core_chk #(
 
       a_p5_align_latency :
       assert property (@(posedge clk) disable iff (checks_off)
-          !checked || ((align_bits[32*p+:32] ^ expected) & data_watch) == 32'd0);
+          !checked || ((align_raw[32*p+:32] ^ expected) & data_watch) == 32'd0);
+    end
+  endgenerate
+
+  // PATTERN GENERATOR
+  // The checker follows the control and range registers and the running flag and entry number of
+  // the stand-alone pattern generator. A port that is not replaced shows the aligner output, and
+  // a replaced port shows zero while the generator is stopped. Entry contents are not checked.
+  generate
+    if (STANDALONE != 0) begin : g_pattern
+      localparam logic [17:0] CTRL_WORD = GCTP_REG_SA_PATTERN_CTRL[19:2];
+      localparam logic [17:0] RANGE_WORD = GCTP_REG_SA_PATTERN_RANGE[19:2];
+      localparam int REPLACED = (IN_PORTS < GCTP_PATTERN_PORTS) ? IN_PORTS : GCTP_PATTERN_PORTS;
+
+      logic shadow_enable_reg;
+      logic shadow_loop_reg;
+      logic [7:0] shadow_ports_reg;
+      logic [11:0] shadow_start_reg;
+      logic [8:0] shadow_length_reg;
+      logic enable_reg;
+      logic loop_reg;
+      logic [7:0] ports_reg;
+      logic [11:0] start_reg;
+      logic [7:0] last_entry_reg;
+      logic running_reg;
+      logic [7:0] next_entry_reg;
+
+      wire write_done = sa_host_ack[GCTP_SA_PATTERN] && !sa_host_err[GCTP_SA_PATTERN] && host_write;
+      wire [7:0] shadow_last_entry = (shadow_length_reg == 9'd0) ? 8'd0 :
+          (shadow_length_reg > 9'd256) ? 8'd255 : shadow_length_reg[7:0] - 8'd1;
+
+      // Settings and state for the event of the current crossing
+      wire load = swap_at[0][GCTP_GRP_REGS];
+      wire use_enable = load ? shadow_enable_reg : enable_reg;
+      wire use_loop = load ? shadow_loop_reg : loop_reg;
+      wire [7:0] use_ports = load ? shadow_ports_reg : ports_reg;
+      wire [11:0] use_start = load ? shadow_start_reg : start_reg;
+      wire [7:0] use_last_entry = load ? shadow_last_entry : last_entry_reg;
+      wire prepared = valid_at[1];  // the crossing before was an event
+      wire start_hit = prepared && use_enable && number_next_reg == use_start;
+      wire running = prepared && use_enable && running_reg && !load;
+      wire show = start_hit || running;
+      wire [7:0] entry = start_hit ? 8'd0 : next_entry_reg;
+      wire entry_last = entry == use_last_entry;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_enable_reg <= 1'b0;
+          shadow_loop_reg <= 1'b0;
+          shadow_ports_reg <= 8'd0;
+          shadow_start_reg <= 12'd0;
+          shadow_length_reg <= 9'd0;
+          enable_reg <= 1'b0;
+          loop_reg <= 1'b0;
+          ports_reg <= 8'd0;
+          start_reg <= 12'd0;
+          last_entry_reg <= 8'd0;
+          running_reg <= 1'b0;
+          next_entry_reg <= 8'd0;
+        end else begin
+          if (write_done && host_addr == CTRL_WORD) begin
+            shadow_enable_reg <= host_wdata[0];
+            shadow_loop_reg   <= host_wdata[1];
+            shadow_ports_reg  <= host_wdata[15:8];
+          end
+          if (write_done && host_addr == RANGE_WORD) begin
+            shadow_start_reg  <= host_wdata[11:0];
+            shadow_length_reg <= host_wdata[24:16];
+          end
+          if (xend) begin
+            if (load) begin
+              enable_reg <= shadow_enable_reg;
+              loop_reg <= shadow_loop_reg;
+              ports_reg <= shadow_ports_reg;
+              start_reg <= shadow_start_reg;
+              last_entry_reg <= shadow_last_entry;
+            end
+            running_reg <= show && (!entry_last || use_loop);
+            next_entry_reg <= entry_last ? 8'd0 : entry + 8'd1;
+          end
+        end
+      end
+
+      for (genvar p = 0; p < IN_PORTS; p++) begin : g_port
+        wire replaced = (p < REPLACED) && prepared && use_enable && use_ports[p];
+        wire [31:0] bits = align_bits[32*p+:32];
+
+        a_p5_pattern_pass :
+        assert property (@(posedge clk) disable iff (checks_off)
+            !(xend && valid_at[0] && !replaced) || bits == align_raw[32*p+:32]);
+
+        a_p5_pattern_idle :
+        assert property (@(posedge clk) disable iff (checks_off)
+            !(xend && valid_at[0] && replaced && !show) || bits == 32'd0);
+      end
     end
   endgenerate
 
@@ -905,7 +1092,8 @@ bind gctp_core gctp_core_chk #(
     .TW_PORTS(TW_PORTS),
     .ORBIT(ORBIT),
     .BUCKET_HISTORY(`GCTP_CORE_CHK_BUCKETS),
-    .ALIGN_HISTORY(`GCTP_CORE_CHK_DELAYS)
+    .ALIGN_HISTORY(`GCTP_CORE_CHK_DELAYS),
+    .STANDALONE(STANDALONE)
 ) u_core_chk (
     .matrix_sources(u_matrix.sources_reg),
     .bank_bits({

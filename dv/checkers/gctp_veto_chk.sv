@@ -2,7 +2,8 @@
 module gctp_veto_chk #(
     parameter int ITEMS = 1024,
     parameter int PARTS = 4,
-    parameter int BUSY_INPUTS = 32
+    parameter int BUSY_INPUTS = 32,
+    parameter int STANDALONE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,10 @@ module gctp_veto_chk #(
     input logic [BUSY_INPUTS*PARTS-1:0] act_busy_mask_reg,
     input logic [16*PARTS-1:0] act_deadtime_reg,
     input logic [24*PARTS-1:0] act_bucket_limit_reg,
-    input logic [64*PARTS-1:0] act_bucket_window_reg
+    input logic [64*PARTS-1:0] act_bucket_window_reg,
+    input logic slave_dec_active,
+    input logic slave_dec_l1a,
+    input logic [7:0] slave_dec_ttype
 );
 
   localparam int LANES = ITEMS / 8;
@@ -126,6 +130,31 @@ module gctp_veto_chk #(
     end
   end
 
+  // SLAVE DECISION OF THE EVENT ON THE RESULTS
+  // The stand-alone build takes the L1A and trigger type of partition 0 from the slave interface.
+  // The copy is taken with the results, so it stays with them until the next decision.
+  logic slave_res_reg;
+  logic slave_l1a_reg;
+  logic [7:0] slave_ttype_reg;
+  logic [PARTS-1:0] slave_res;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slave_res_reg   <= 1'b0;
+      slave_l1a_reg   <= 1'b0;
+      slave_ttype_reg <= 8'd0;
+    end else if (phase_locked && phase == 4'd9) begin
+      slave_res_reg   <= slave_dec_active;
+      slave_l1a_reg   <= slave_dec_l1a;
+      slave_ttype_reg <= slave_dec_ttype;
+    end
+  end
+
+  always_comb begin
+    slave_res = '0;
+    if (STANDALONE != 0) slave_res[0] = slave_res_reg;
+  end
+
   // HOST HANDSHAKE
   a_host_ack_valid :
   assert property (@(posedge clk) disable iff (!rst_n) host_ack |-> host_valid);
@@ -176,12 +205,13 @@ module gctp_veto_chk #(
     for (genvar q = 0; q < PARTS; q++) begin : g_part
       wire [SRCS-1:0] src = res_veto_src[SRCS*q+:SRCS];
       wire [BUSY_INPUTS-1:0] mask = act_busy_mask_reg[BUSY_INPUTS*q+:BUSY_INPUTS];
+      wire slave = slave_res[q];
 
       // RESULT CONSISTENCY
       a_l1a_tap :
-      assert property (@(posedge clk) disable iff (!rst_n) res_l1a[q] |-> res_tap_or[q]);
+      assert property (@(posedge clk) disable iff (!rst_n) res_l1a[q] && !slave |-> res_tap_or[q]);
       a_l1a_veto :
-      assert property (@(posedge clk) disable iff (!rst_n) res_l1a[q] |-> !res_veto[q]);
+      assert property (@(posedge clk) disable iff (!rst_n) res_l1a[q] && !slave |-> !res_veto[q]);
       a_veto_sources :
       assert property (@(posedge clk) disable iff (!rst_n) res_veto[q] == (|src));
       a_ttype_l1a :
@@ -197,17 +227,35 @@ module gctp_veto_chk #(
       // SIMPLE DEAD-TIME
       a_deadtime :
       assert property (@(posedge clk) disable iff (!rst_n)
-          result_cycle && res_l1a[q] |-> since[q] > act_deadtime_reg[16*q+:16]);
+          result_cycle && res_l1a[q] && !slave |-> since[q] > act_deadtime_reg[16*q+:16]);
 
       // LEAKY BUCKETS
       a_bucket :
       assert property (@(posedge clk) disable iff (!rst_n)
-          result_cycle && res_l1a[q] |-> (bucket_full[q] & act_bucket_mask_reg[4*q+:4]) == 4'd0);
+          result_cycle && res_l1a[q] && !slave |->
+          (bucket_full[q] & act_bucket_mask_reg[4*q+:4]) == 4'd0);
 
       // A MASKED BUSY NEVER VETOES
       a_busy_mask :
       assert property (@(posedge clk) disable iff (!rst_n)
           result_cycle |-> src[0] == |(busy_sample & mask));
+
+      // SLAVE MODE
+      // The upstream decision is taken whatever the local veto. Dead-time and buckets still count
+      // the upstream L1As and raise their sources, which only veto in local mode.
+      if (STANDALONE != 0 && q == 0) begin : g_slave
+        a_slave_l1a :
+        assert property (@(posedge clk) disable iff (!rst_n) slave |-> res_l1a[q] == slave_l1a_reg);
+        a_slave_ttype :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            slave |-> res_ttype[8*q+:8] == (slave_l1a_reg ? slave_ttype_reg : 8'd0));
+        a_slave_deadtime :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            result_cycle && slave |-> src[2] == (since[q] <= act_deadtime_reg[16*q+:16]));
+        a_slave_bucket :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            result_cycle && slave |-> src[3] == |(bucket_full[q] & act_bucket_mask_reg[4*q+:4]));
+      end
     end
   endgenerate
 
@@ -216,5 +264,6 @@ endmodule
 bind gctp_veto gctp_veto_chk #(
     .ITEMS(ITEMS),
     .PARTS(PARTS),
-    .BUSY_INPUTS(BUSY_INPUTS)
+    .BUSY_INPUTS(BUSY_INPUTS),
+    .STANDALONE(STANDALONE)
 ) u_veto_chk (.*);
