@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 MACRO_MODELS := rtl/common/sim/fakeram.f
 
-.PHONY: all lint test mutants mutants-draw
+.PHONY: all lint test test-long mutants mutants-draw
 all: lint test elab
 
 include tools/tools.mk
@@ -50,11 +50,22 @@ lint:
 	exit $$status
 
 # TESTS
+# CI runs the seeds given by seed= in the test list. The long run adds those given by long= and
+# keeps its logs apart.
+TEST_LOGS ?= build/test
+LONG_LOGS ?= build/test-long
+
 test:
-	@$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(TEST_LOGS)
+
+test-long:
+	@$(PYTHON) dv/run_tests.py --long --jobs $(JOBS) --logs $(LONG_LOGS)
+
+test-long-%:
+	@$(PYTHON) dv/run_tests.py --long --logs $(LONG_LOGS) $*
 
 test-%:
-	@$(PYTHON) dv/run_tests.py $*
+	@$(PYTHON) dv/run_tests.py --logs $(TEST_LOGS) $*
 
 # TARGETS OF THE SPECIFICATION
 .PHONY: prescale-accuracy

@@ -2,10 +2,12 @@
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -20,6 +22,7 @@ class Test:
         self.kind = kind
         self.directory = Path(directory)
         self.seeds = []
+        self.long_seeds = []
         self.timeout = DEFAULT_TIMEOUT
         self.plusargs = []
         self.problem = None
@@ -28,6 +31,8 @@ class Test:
         for arg in args:
             if arg.startswith("seed="):
                 self.seeds = [int(seed) for seed in arg[5:].split(",") if seed]
+            elif arg.startswith("long="):
+                self.long_seeds = [int(seed) for seed in arg[5:].split(",") if seed]
             elif arg.startswith("timeout="):
                 self.timeout = int(arg[8:])
             elif arg.startswith("+"):
@@ -36,8 +41,16 @@ class Test:
                 self.problem = f"unknown argument {arg}"
         if kind == "script" and not self.seeds:
             self.seeds = [1]
-        if not self.seeds and self.problem is None:
+        if not self.seeds and not self.long_seeds and self.problem is None:
             self.problem = "no seed given"
+        if set(self.seeds) & set(self.long_seeds) and self.problem is None:
+            self.problem = "a seed is listed in both seed= and long="
+
+    def seeds_to_run(self, long_run):
+        """A test of the long run alone runs its long seeds when it is named."""
+        if long_run or not self.seeds:
+            return self.seeds + self.long_seeds
+        return self.seeds
 
 
 def read_table(path, columns):
@@ -73,6 +86,7 @@ def read_known(path):
 
 
 def run_command(command, environment, log, timeout):
+    """Runs command and logs its output. Returns (returncode, text, timed_out, CPU seconds)."""
     log.write(f"$ {command}\n")
     log.flush()
     start = time.monotonic()
@@ -83,17 +97,27 @@ def run_command(command, environment, log, timeout):
         env=environment,
         start_new_session=True,
     )
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        timed_out = False
-    except subprocess.TimeoutExpired:
+    expired = threading.Event()
+
+    def kill():
+        expired.set()
         os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        timed_out = True
+
+    timer = threading.Timer(timeout, kill)
+    timer.start()
+    output = process.stdout.read()
+    process.stdout.close()
+    # wait4 gives the CPU time of the command and everything it waited for.
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
     text = output.decode(errors="replace")
     log.write(text)
-    log.write(f"# exit {process.returncode}, {time.monotonic() - start:.1f} s\n")
-    return process.returncode, text, timed_out
+    log.write(
+        f"# exit {process.returncode}, {time.monotonic() - start:.1f} s, {cpu:.1f} s CPU\n"
+    )
+    return process.returncode, text, expired.is_set(), cpu
 
 
 def check_output(text, returncode, timed_out, timeout, need_pass):
@@ -109,54 +133,85 @@ def check_output(text, returncode, timed_out, timeout, need_pass):
     return None
 
 
-def run_test(test, log_dir, sim_command):
+class Slots:
+    """A compile cache for each worker, so that two simulations never write one cache at once."""
+
+    def __init__(self, folder, count):
+        self.folder = folder
+        self.free = queue.Queue()
+        for number in range(count):
+            self.free.put(number)
+
+    def take(self):
+        path = self.folder / str(self.free.get())
+        path.mkdir(parents=True, exist_ok=True)
+        return path
+
+    def give(self, path):
+        self.free.put(int(path.name))
+
+
+def run_test(test, log_dir, sim_command, long_run, slots):
+    """Returns (reason or None, CPU seconds)."""
+    cache = slots.take()
+    try:
+        return run_seeds(test, log_dir, sim_command, long_run, cache)
+    finally:
+        slots.give(cache)
+
+
+def run_seeds(test, log_dir, sim_command, long_run, cache):
     log_path = log_dir / f"{test.name}.log"
     work = log_dir / test.name
     work.mkdir(parents=True, exist_ok=True)
+    cpu = 0.0
     with open(log_path, "w") as log:
         if test.problem:
             log.write(f"{test.problem}\n")
-            return test.problem
+            return test.problem, cpu
         if test.kind == "script":
-            returncode, text, timed_out = run_command(
+            returncode, text, timed_out, used = run_command(
                 f"{sys.executable} {test.directory}", dict(os.environ), log, test.timeout
             )
-            return check_output(text, returncode, timed_out, test.timeout, True)
+            return check_output(text, returncode, timed_out, test.timeout, True), used
         files = test.directory / "files.f"
         if not files.exists():
             log.write(f"{files} is missing\n")
-            return f"{files} is missing"
+            return f"{files} is missing", cpu
         script = test.directory / "run.sh"
         if test.kind == "model" and not script.exists():
             log.write(f"{script} is missing\n")
-            return f"{script} is missing"
-        for seed in test.seeds:
+            return f"{script} is missing", cpu
+        for seed in test.seeds_to_run(long_run):
             environment = dict(os.environ)
             environment.update(
                 files=str(files),
                 seed=str(seed),
                 plusargs=" ".join(test.plusargs + [f"+test_dir={work}"]),
+                cache=str(cache),
             )
             log.write(
                 f"# {test.name}: files={files} seed={seed} "
                 f"plusargs={environment['plusargs']}\n"
             )
-            returncode, text, timed_out = run_command(
+            returncode, text, timed_out, used = run_command(
                 sim_command, environment, log, test.timeout
             )
+            cpu += used
             reason = check_output(
                 text, returncode, timed_out, test.timeout, test.kind == "sim"
             )
             if reason:
-                return f"seed {seed}: {reason}"
+                return f"seed {seed}: {reason}", cpu
             if test.kind == "model":
-                returncode, text, timed_out = run_command(
+                returncode, text, timed_out, used = run_command(
                     f"bash {script} {work} {seed}", environment, log, test.timeout
                 )
+                cpu += used
                 reason = check_output(text, returncode, timed_out, test.timeout, True)
                 if reason:
-                    return f"seed {seed}, model: {reason}"
-    return None
+                    return f"seed {seed}, model: {reason}", cpu
+    return None, cpu
 
 
 def main():
@@ -166,6 +221,9 @@ def main():
     parser.add_argument("--tests", default="dv/tests.list", type=Path)
     parser.add_argument("--known", default="dv/known_failures.list", type=Path)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument(
+        "--long", action="store_true", help="also run the seeds that only the long run takes"
+    )
     options = parser.parse_args()
 
     sim_command = os.environ.get("SIM_RUN")
@@ -177,38 +235,53 @@ def main():
     for name in options.names:
         if name not in tests:
             sys.exit(f"test {name} is not registered in {options.tests}")
-    selected = [tests[name] for name in (options.names or tests)]
+    if options.names:
+        selected = [tests[name] for name in options.names]
+    else:
+        selected = [test for test in tests.values() if options.long or test.seeds or test.problem]
     if not selected:
         print("no tests registered")
         print("0 passed, 1 failed")
         return 1
 
+    # Top-level tests take most of the time, so they start first.
+    selected.sort(key=lambda test: test.kind != "model")
+
     log_dir = Path(options.logs)
     log_dir.mkdir(parents=True, exist_ok=True)
+    slots = Slots((log_dir / "cache").resolve(), options.jobs)
     passed = []
     failed = []
     known_failed = []
+    cpu_total = 0.0
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = {
-            pool.submit(run_test, test, log_dir, sim_command): test for test in selected
+            pool.submit(run_test, test, log_dir, sim_command, options.long, slots): test
+            for test in selected
         }
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            reason = future.result()
+            reason, cpu = future.result()
+            cpu_total += cpu
             if reason is None:
                 passed.append(test.name)
                 note = " (listed as a known failure)" if test.name in known else ""
-                print(f"PASS {test.name}{note}", flush=True)
+                print(f"PASS {test.name}{note} ({cpu:.0f} s CPU)", flush=True)
             elif test.name in known:
                 known_failed.append(test.name)
-                print(f"KNOWN-FAIL {test.name} ({reason})", flush=True)
+                print(f"KNOWN-FAIL {test.name} ({reason}, {cpu:.0f} s CPU)", flush=True)
             else:
                 failed.append(test.name)
-                print(f"FAIL {test.name} ({reason})", flush=True)
+                print(f"FAIL {test.name} ({reason}, {cpu:.0f} s CPU)", flush=True)
 
     if known_failed:
         listed = ", ".join(f"{name} ({known[name]})" for name in sorted(known_failed))
         print(f"known failures: {listed}")
+    print(
+        f"{cpu_total / 60:.1f} CPU minutes in {(time.monotonic() - start) / 60:.1f} minutes "
+        f"on {options.jobs} jobs"
+    )
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
