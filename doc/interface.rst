@@ -1229,7 +1229,9 @@ number of n and L the length (0 acts as 1, above 256 as 256):
   entry 1 next. A start crossing at or above ORBIT never matches.
 - Otherwise, while it runs, the next entry k is presented. After entry L-1 the generator goes back
   to entry 0 when ``loop`` is set, and stops otherwise.
-- While it is stopped, or disabled, the replaced ports present zero.
+- While it is stopped, the replaced ports present zero.
+
+While ``SA_PATTERN_CTRL.enable`` is clear no port is replaced.
 
 So without ``loop`` the L entries are played once per orbit from crossing S, and with ``loop`` they
 repeat back to back and restart at S in every orbit. A length that does not divide ORBIT is cut
@@ -1293,6 +1295,11 @@ BCR word with the right number locks it again. The lock is tracked in both modes
   L1A; TAV of an item is its TAP AND the L1A;
 - simple dead-time and the leaky buckets take the upstream L1As as their L1As.
 
+Because the local veto does not stop an upstream L1A, the dead-time correction factor from per-bunch
+dead-time does not give the live fraction of a block in slave mode, and the two ways of computing it
+agree only in local mode. The factor from item counts (TAV over TAP) gives the fraction of an
+item's TAP events that got an upstream L1A.
+
 *ECR, BCR and L1ID.* In slave mode the BCR and ECR fields of the timing word of event n are the BCR
 and ECR bits of n's upstream word, when locked, and zero otherwise. The ECR of n resets the event
 count of the partition and increments its ECR count by the L1ID rule, so an L1A on the ECR crossing
@@ -1311,17 +1318,22 @@ busy_out
 
 ``busy_out`` is high when any of these holds, and changes one cycle after its cause:
 
-- the veto of partition 0 for the last decided event (any veto source, as enabled), held from the
-  decision to the next one;
+- the veto of partition 0 for the last decided event (any veto source, as enabled). The veto of
+  event n is the cause from phase 0 of local crossing n+3 up to phase 9, so ``busy_out`` shows it
+  from phase 1 of crossing n+3 to phase 0 of crossing n+4;
 - *threshold busy*: fewer than ``SA_BUSY_THRESH.records`` records or fewer than
-  ``SA_BUSY_THRESH.slots`` crossing slots of the readout builder are free, as they stand. The
-  free slots are the 80 less every crossing from the first crossing of the oldest queued record's
-  window up to the current local crossing, so a record that waits for ``tready`` uses up one more
-  slot each crossing. With no record queued all 80 are free;
-- slave mode is active in the current crossing and the upstream is not locked.
+  ``SA_BUSY_THRESH.slots`` crossing slots of the readout builder are free, counted in the same cycle
+  as ``RO_STATUS`` counts them. The free slots are the 80 less every crossing from the first
+  crossing of the oldest queued record's window up to the current local crossing, so a record that
+  waits for ``tready`` uses up one more slot each crossing. With no record queued all 80 are free;
+- slave mode is active in the current crossing and the upstream is not locked. The upstream lock
+  after the word of event n holds from phase 2 of local crossing n+2, and the active mode of
+  crossing c from phase 2 of crossing c.
 
-It is set by the first clock edge of a core reset and stays high until the phase lock, and it is
-driven in local mode too.
+It is set by the first clock edge of a core reset and stays high until the phase lock: it falls,
+unless another cause holds it, in the second cycle after the first ``bc_strobe``. It is driven in
+local mode too. Before the crossing lock, a write of ``SA_CTRL.slave`` changes ``busy_out`` in the
+cycle in which its write response is presented.
 
 In slave mode the readout builder's own reserve cannot stop an upstream L1A, so the threshold must
 cover the L1As that the upstream processor can still send after ``busy_out`` rises. Let Lt be the

@@ -1,13 +1,14 @@
-module gctp_tb_beam (
-    input  logic         clk,
-    output logic         bc_strobe,
-    output logic         orbit_pulse,
-    output logic [ 11:0] s_in_valid,
-    output logic [383:0] s_in_data,
-    output logic [143:0] s_in_tag,
-    output logic [ 11:0] s_in_parity
-);
+module gctp_tb_beam
   import gctp_tb_pkg::*;
+(
+    input  logic                   clk,
+    output logic                   bc_strobe,
+    output logic                   orbit_pulse,
+    output logic [   IN_PORTS-1:0] s_in_valid,
+    output logic [32*IN_PORTS-1:0] s_in_data,
+    output logic [12*IN_PORTS-1:0] s_in_tag,
+    output logic [   IN_PORTS-1:0] s_in_parity
+);
 
   // LINK DATA MODES
   localparam int ModeZero = 0;  // levels 1 to 5: AND of that many random words
@@ -100,7 +101,7 @@ module gctp_tb_beam (
     int ph;
     int nb;
     bit pulse;
-    logic [11:0] valid;
+    logic [IN_PORTS-1:0] valid;
     if (running) begin
       ph = (phase_q + 1) % 10;
       nb = (ph == 0) ? (number_q + 1) % ORBIT : number_q;

@@ -1,11 +1,21 @@
 package gctp_tb_pkg;
   localparam int ORBIT = 3564;
+`ifdef GCTP_STANDALONE
+  localparam string BUILD = "standalone";
+  localparam int ITEMS = 256;
+  localparam int TERMS = 256;
+  localparam int PARTS = 1;
+  localparam int IN_PORTS = 8;
+  localparam int TW_PORTS = 8;
+`else
+  localparam string BUILD = "central";
   localparam int ITEMS = 1024;
   localparam int TERMS = 256;
   localparam int PARTS = 4;
   localparam int IN_PORTS = 12;
   localparam int TW_PORTS = 32;
-  localparam int LANES = 128;
+`endif
+  localparam int LANES = ITEMS / 8;
 
   // LOGS AND TIME
   // cycle is the index of the current clock edge; a value driven now is sampled at cycle + 1.

@@ -1,18 +1,18 @@
-module gctp_tb_serializers (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         m_tw_valid,
-    input logic [511:0] m_tw_data
-);
+module gctp_tb_serializers
   import gctp_tb_pkg::*;
-
-  logic   [511:0] held;
-  bit             have_word;
-  longint         words;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   m_tw_valid,
+    input logic [16*TW_PORTS-1:0] m_tw_data
+);
+  logic   [16*TW_PORTS-1:0] held;
+  bit                       have_word;
+  longint                   words;
 
   always @(posedge clk) begin
     if (m_tw_valid === 1'b1) begin
-      $fdisplay(out_fd, "TW %0d %0128h", cycle, m_tw_data);
+      $fdisplay(out_fd, "TW %0d %h", cycle, m_tw_data);
       held <= m_tw_data;
       have_word <= 1;
       words++;

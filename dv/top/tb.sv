@@ -52,6 +52,19 @@ module tb;
   localparam logic [19:0] RegFreqStatus = 20'h00908;
   localparam logic [19:0] RegHistSel = 20'h00A00;
   localparam logic [19:0] RegMonStatus = 20'h00B00;
+`ifdef GCTP_STANDALONE
+  localparam logic [19:0] RegRoCtrl = 20'h00880;
+  localparam logic [19:0] RegRoStatus = 20'h00884;
+  localparam logic [19:0] RegSaCtrl = 20'h00C00;
+  localparam logic [19:0] RegSaUpstream = 20'h00C04;
+  localparam logic [19:0] RegSaBusyThresh = 20'h00C08;
+  localparam logic [19:0] RegSaStatus = 20'h00C0C;
+  localparam logic [19:0] RegSaUpErrors = 20'h00C10;
+  localparam logic [19:0] RegSaUpDropped = 20'h00C14;
+  localparam logic [19:0] RegSaPatternCtrl = 20'h00C20;
+  localparam logic [19:0] RegSaPatternRange = 20'h00C24;
+  localparam logic [19:0] TabPattern = 20'h50000;
+`endif
   localparam logic [19:0] TabTermSelect = 20'h10000;
   localparam logic [19:0] TabTermTable = 20'h20000;
   localparam logic [19:0] TabItemTerms = 20'h30000;
@@ -88,14 +101,14 @@ module tb;
 
   // DUT PORTS
   logic bc_strobe, orbit_pulse;
-  logic [11:0] s_in_valid;
-  logic [383:0] s_in_data;
-  logic [143:0] s_in_tag;
-  logic [11:0] s_in_parity;
-  logic [31:0] busy_in;
-  logic [95:0] cal_req_in;
+  logic [IN_PORTS-1:0] s_in_valid;
+  logic [32*IN_PORTS-1:0] s_in_data;
+  logic [12*IN_PORTS-1:0] s_in_tag;
+  logic [IN_PORTS-1:0] s_in_parity;
+  logic [TW_PORTS-1:0] busy_in;
+  logic [3*TW_PORTS-1:0] cal_req_in;
   logic m_tw_valid;
-  logic [511:0] m_tw_data;
+  logic [16*TW_PORTS-1:0] m_tw_data;
   logic [19:0] s_axil_awaddr, s_axil_araddr;
   logic s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
   logic [31:0] s_axil_wdata, s_axil_rdata;
@@ -114,8 +127,22 @@ module tb;
   logic [127:0] m_axis_tdata;
   logic m_axis_tvalid, m_axis_tready, m_axis_tlast;
   logic irq;
+  logic s_tw_in_valid;
+  logic [15:0] s_tw_in_data;
+  logic busy_out;
 
-  gctp_central dut (
+`ifdef GCTP_STANDALONE
+  `define GCTP_TB_TOP gctp_standalone
+`else
+  `define GCTP_TB_TOP gctp_central
+`endif
+
+  `GCTP_TB_TOP dut (
+`ifdef GCTP_STANDALONE
+      .s_tw_in_valid(s_tw_in_valid),
+      .s_tw_in_data(s_tw_in_data),
+      .busy_out(busy_out),
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .ref_clk(ref_clk),
@@ -192,6 +219,26 @@ module tb;
       irq_logged <= irq;
     end
   end
+
+`ifdef GCTP_STANDALONE
+  // BUSY_OUT MONITOR
+  logic busy_out_logged = 1'bz;
+
+  always @(posedge clk) begin
+    if (busy_out !== busy_out_logged) begin
+      $fdisplay(out_fd, "BO %0d %s", cycle,
+                (busy_out === 1'b1) ? "1" : (busy_out === 1'b0) ? "0" : "x");
+      busy_out_logged <= busy_out;
+    end
+  end
+
+  gctp_tb_upstream u_upstream (
+      .clk(clk),
+      .busy_out(busy_out),
+      .s_tw_in_valid(s_tw_in_valid),
+      .s_tw_in_data(s_tw_in_data)
+  );
+`endif
 
   // BEHAVIOURAL MODELS AROUND THE DUT
   gctp_tb_beam u_beam (
@@ -309,6 +356,13 @@ module tb;
   int unsigned cal_turn;
   int unsigned cal_enable;
   int link_mode_next[IN_PORTS];
+`ifdef GCTP_STANDALONE
+  int unsigned sa_ctrl;
+  int unsigned sa_pattern_ctrl;
+  int unsigned sa_pattern_range;
+  int unsigned ro_ctrl;
+  logic [31:0] pattern[256][IN_PORTS];
+`endif
 
   typedef struct packed {
     logic [19:0] addr;
@@ -361,6 +415,11 @@ module tb;
     cal_ctrl = 0;
     cal_turn = 0;
     cal_enable = 0;
+`ifdef GCTP_STANDALONE
+    sa_pattern_ctrl = 0;
+    sa_pattern_range = 0;
+    ro_ctrl = 0;
+`endif
   endtask
 
   // Term t reads one input through select 0; the table is 1 on odd addresses.
@@ -414,11 +473,16 @@ module tb;
       push(RegPartDeadtime + 20'h40 * q, part_deadtime[q]);
       for (int b = 0; b < 4; b++) push(RegPartBucket + 20'h40 * q + 4 * b, part_bucket[q][b]);
     end
-    push(RegPortPartition, port_part[0]);
-    push(RegPortPartition + 4, port_part[1]);
+    for (int k = 0; k < (TW_PORTS + 15) / 16; k++) push(RegPortPartition + 4 * k, port_part[k]);
     push(RegCalCtrl, cal_ctrl);
     push(RegCalTurn, cal_turn);
     push(RegCalEnable, cal_enable);
+`ifdef GCTP_STANDALONE
+    push(RegSaCtrl, sa_ctrl);
+    push(RegSaPatternCtrl, sa_pattern_ctrl);
+    push(RegSaPatternRange, sa_pattern_range);
+    push(RegRoCtrl, ro_ctrl);
+`endif
   endtask
 
   bit term_used[TERMS];
@@ -543,8 +607,14 @@ module tb;
 
   // Configures and swaps in one go: the pending image of the given groups.
   task automatic load(int groups, bit shuffle = 0, bit full_rate = 0, int checks = 0);
-    push_groups(groups);
+    push_groups(groups & ~GrpBunchGroup);
     issue(shuffle, full_rate);
+
+    // The map goes at full rate so that a first load ends before the second orbit's decision.
+    if (groups & GrpBunchGroup) begin
+      push_bunch_groups();
+      issue(shuffle, 1);
+    end
     table_checks(checks);
     swap(groups);
     writes_issued.delete();
@@ -650,7 +720,11 @@ module tb;
   endtask
 
   `include "tb_scenarios.svh"
+`ifdef GCTP_STANDALONE
+  `include "tb_standalone.svh"
+`else
   `include "tb_periphery.svh"
+`endif
 
   // MAIN
   initial begin
@@ -661,9 +735,13 @@ module tb;
     stim_fd = $fopen({test_dir, "/stim.log"}, "w");
     out_fd  = $fopen({test_dir, "/out.log"}, "w");
     if (stim_fd == 0 || out_fd == 0) $fatal(1, "cannot open the logs in %s", test_dir);
+    $fdisplay(stim_fd, "BUILD %s", BUILD);
     $fdisplay(stim_fd, "MARK 0 scenario %s", scenario);
     $fdisplay(stim_fd, "RST 0 0");
     $fdisplay(stim_fd, "REFRST 0 0");
+`ifdef GCTP_STANDALONE
+    u_upstream.log_start();
+`endif
     fork
       run_scenario(scenario);
       begin

@@ -755,7 +755,7 @@ localparam int HistVeto = 4;
 localparam int HistBusy = 5;
 
 int unsigned hist_sel[Channels];
-int lumi_item[PARTS] = '{-1, -1, -1, -1};
+int lumi_item[PARTS] = '{default: -1};
 int lumi_tap_channel[PARTS];
 int lumi_veto_channel[PARTS];
 longint unsigned closed_counts[Counters];
@@ -1223,6 +1223,10 @@ task automatic run_scenario(string name);
     "count_flush": scenario_count_flush();
     "count_orbit_errors": scenario_count_orbit_errors();
     "count_switch": scenario_count_switch();
+`ifdef GCTP_STANDALONE
+    default: run_standalone_scenario(name);
+`else
     default: run_periphery_scenario(name);
+`endif
   endcase
 endtask
