@@ -42,7 +42,34 @@ def prepare(root, row):
     return run.apply_mutant(row, root / "gate")
 
 
-def prove(row, timeout=TIMEOUT):
+def descendants(pid):
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            parent = int((entry / "stat").read_text().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry.name))
+    found = []
+    waiting = [pid]
+    while waiting:
+        for child in children.get(waiting.pop(), []):
+            found.append(child)
+            waiting.append(child)
+    return found
+
+
+def stop_tree(pid):
+    for member in [pid] + descendants(pid):
+        try:
+            os.killpg(os.getpgid(member), signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def prove(row, timeout=TIMEOUT, jobs=EQY_JOBS):
     """Returns ("PASS", note) when eqy proves the mutant equivalent, else ("FAIL", reason)."""
     job = proof_job(row)
     if job is None:
@@ -52,7 +79,7 @@ def prove(row, timeout=TIMEOUT):
     if problem:
         return "FAIL", problem
     log = root / "eqy.log"
-    command = ["eqy", "-f", "-j", str(EQY_JOBS), "-d", "work", str(job.resolve())]
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "work", str(job.resolve())]
     with open(log, "w") as output:
         try:
             process = subprocess.Popen(
@@ -63,8 +90,9 @@ def prove(row, timeout=TIMEOUT):
         try:
             returncode = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            # The provers run in eqy's own process group.
-            os.killpg(process.pid, signal.SIGKILL)
+            # eqy starts its provers in process groups of their own, so every descendant is
+            # found before eqy goes.
+            stop_tree(process.pid)
             process.wait()
             return "FAIL", f"time-out after {timeout} s, see {log}"
     text = log.read_text(errors="replace")

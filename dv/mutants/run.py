@@ -3,12 +3,19 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
 import prove
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import run_tests  # noqa: E402
 
 TABLE = Path("dv/mutants/mutants.tsv")
 READY = Path("dv/mutants/units_ready.list")
@@ -17,8 +24,12 @@ TESTS = Path("dv/tests.list")
 WORK = Path("build/mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test"]
 MAX_WAIVERS = 2
-PROOF_JOBS = 2
 COPIED_IGNORE = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir")
+
+# A line that fails the test whatever follows it. The top-level testbench counts every TB_ERROR
+# line and ends with an error when the count is not zero, so a run stops at the first one too.
+FAILING_LINE = re.compile(r"\b(ERROR|FATAL)\b|^TB_ERROR\b")
+LONGEST_REASON = 200
 
 
 def read_words(path):
@@ -77,22 +88,6 @@ def apply_mutant(row, root):
     return None
 
 
-def run_test(root, test, logs):
-    runner = subprocess.run(
-        [sys.executable, "dv/run_tests.py", "--jobs", "1", "--logs", str(logs), test],
-        cwd=root,
-        capture_output=True,
-        text=True,
-    )
-    output = runner.stdout + runner.stderr
-    if re.search(rf"^PASS {re.escape(test)}\b", output, re.MULTILINE):
-        return "pass", ""
-    match = re.search(rf"^FAIL {re.escape(test)} \((.*)\)$", output, re.MULTILINE)
-    if match:
-        return ("time-out" if "time-out" in match.group(1) else "fail"), match.group(1)
-    return "error", output.strip().splitlines()[-1] if output.strip() else "no result"
-
-
 def build_check(root, files, log):
     environment = dict(os.environ, files=files)
     result = subprocess.run(
@@ -106,80 +101,180 @@ def build_check(root, files, log):
     return result.returncode == 0
 
 
-def baseline(test, test_dirs):
-    root = WORK / f"baseline_{test}"
-    copy_tree(root)
-    if not build_check(root, f"{test_dirs[test]}/files.f", root / "build.log"):
-        return "does not build"
-    result, reason = run_test(root, test, (root / "log").resolve())
-    return None if result == "pass" else reason or result
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
-def run_mutant(row, test_dirs):
+def run_command(command, root, environment, log, timeout, stop_early):
+    """Runs command in root. Returns (returncode, text, timed_out, failing line or None)."""
+    log.write(f"$ {command}\n")
+    log.flush()
+    start = time.monotonic()
+    process = subprocess.Popen(
+        ["bash", "-c", command],
+        cwd=root,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        env=environment,
+        start_new_session=True,
+    )
+    timer = threading.Timer(timeout, stop, (process,))
+    timer.start()
+    lines = []
+    failing = None
+    for raw in process.stdout:
+        line = raw.decode(errors="replace")
+        lines.append(line)
+        log.write(line)
+        if stop_early and FAILING_LINE.search(line):
+            failing = line.strip()
+            stop(process)
+            break
+    process.stdout.close()
+    process.wait()
+    timer.cancel()
+    timed_out = failing is None and time.monotonic() - start >= timeout
+    log.write(f"# exit {process.returncode}, {time.monotonic() - start:.1f} s\n")
+    return process.returncode, "".join(lines), timed_out, failing
+
+
+def run_seed(root, test, seed, log_dir, stop_early):
+    """Runs one seed of a registered test in root. Returns None or the reason it failed."""
+    work = (log_dir / f"{test.name}_{seed}").resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    files = test.directory / "files.f"
+    if not (root / files).exists():
+        return f"{files} is missing"
+    environment = dict(os.environ)
+    environment.update(
+        files=str(files),
+        seed=str(seed),
+        plusargs=" ".join(test.plusargs + [f"+test_dir={work}"]),
+    )
+    with open(log_dir / f"{test.name}_{seed}.log", "w") as log:
+        returncode, text, timed_out, failing = run_command(
+            os.environ["SIM_RUN"], root, environment, log, test.timeout, stop_early
+        )
+        if failing:
+            return f"seed {seed}: {failing[:LONGEST_REASON]}"
+        reason = run_tests.check_output(
+            text, returncode, timed_out, test.timeout, test.kind == "sim"
+        )
+        if reason:
+            return f"seed {seed}: {reason}"
+        if test.kind == "model":
+            command = f"bash {test.directory / 'run.sh'} {work} {seed}"
+            returncode, text, timed_out, failing = run_command(
+                command, root, environment, log, test.timeout, False
+            )
+            reason = run_tests.check_output(text, returncode, timed_out, test.timeout, True)
+            if reason:
+                return f"seed {seed}, model: {reason}"
+    return None
+
+
+def run_mutant(row, test):
+    """Runs the seeds of the mutant's test in order and stops at the first that fails."""
     root = WORK / row["id"]
     copy_tree(root)
     problem = apply_mutant(row, root)
     if problem:
-        return "LINE-GONE", problem
-    files = f"{test_dirs[row['test']]}/files.f"
-    if not build_check(root, files, root / "build.log"):
-        return "BUILD-ERROR", f"see {root / 'build.log'}"
-    result, reason = run_test(root, row["test"], (root / "log").resolve())
-    if result == "pass":
-        return "SURVIVED", ""
-    if result == "time-out":
-        return "TIME-OUT", reason
-    if result == "fail":
-        return "KILLED", reason
-    return "ERROR", reason
+        return "LINE-GONE", problem, None
+    if not build_check(root, str(test.directory / "files.f"), root / "build.log"):
+        return "BUILD-ERROR", f"see {root / 'build.log'}", None
+    log_dir = root / "log"
+    log_dir.mkdir()
+    for seed in test.seeds:
+        reason = run_seed(root, test, seed, log_dir, True)
+        if reason is None:
+            continue
+        if "time-out after" in reason:
+            return "TIME-OUT", reason, None
+        return "KILLED", reason, seed
+    return "SURVIVED", "", None
+
+
+def baseline(test, seed):
+    """Runs one seed of a test on the unmutated design. Returns None or the reason it failed."""
+    root = WORK / "baseline"
+    files = str(test.directory / "files.f")
+    if not build_check(root, files, root / "log" / f"build_{test.name}_{seed}.log"):
+        return "does not build"
+    return run_seed(root, test, seed, root / "log", True)
 
 
 def main():
+    global WORK
     parser = argparse.ArgumentParser(description="Run the mutants of the ready units.")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--work", type=Path, default=WORK, help="work folder")
+    parser.add_argument("ids", nargs="*", help="mutants to run (default: all of the ready units)")
     options = parser.parse_args()
+    WORK = options.work
+    prove.WORK = WORK / "equivalence"
     if "SIM_BUILD" not in os.environ or "SIM_RUN" not in os.environ:
         sys.exit("SIM_RUN and SIM_BUILD are not set; run the mutants through make")
 
+    start = time.monotonic()
     rows = read_table()
     ready = {words[0] for words in read_words(READY)}
     waivers = {words[0]: " ".join(words[1:]) for words in read_words(WAIVERS)}
-    test_dirs = {words[0]: words[2] for words in read_words(TESTS) if len(words) >= 3}
-    selected = [row for row in rows if row["unit"] in ready]
-    print(f"{len(selected)} of {len(rows)} mutants belong to ready units")
+    tests = run_tests.read_tests(TESTS)
+    if options.ids:
+        selected = [row for row in rows if row["id"] in options.ids]
+    else:
+        selected = [row for row in rows if row["unit"] in ready]
+    print(f"{len(selected)} of {len(rows)} mutants selected", flush=True)
 
     results = {}
     for row in selected:
-        if row["test"] not in test_dirs:
+        test = tests.get(row["test"])
+        if test is None:
             results[row["id"]] = ("ERROR", f"test {row['test']} is not registered")
+        elif test.problem or test.kind == "script":
+            results[row["id"]] = ("ERROR", f"test {row['test']} cannot run a mutant")
     WORK.mkdir(parents=True, exist_ok=True)
-    tests = sorted({row["test"] for row in selected if row["id"] not in results})
+    copy_tree(WORK / "baseline")
+    (WORK / "baseline" / "log").mkdir()
 
-    # The equivalence proofs are long, so they start beside the simulations.
-    provable = [row for row in selected if prove.proof_job(row)]
-    proof_pool = concurrent.futures.ThreadPoolExecutor(max_workers=PROOF_JOBS)
-    proofs = {row["id"]: proof_pool.submit(prove.prove, row) for row in provable}
+    # Every mutant runs first. A seed that killed one runs again on the unmutated design, and a
+    # survivor with a proof job goes to the prover, each in the same pool as the mutants.
+    pending = [row for row in selected if row["id"] not in results]
+    # Top-level tests take longest, so their mutants start first.
+    pending.sort(key=lambda row: tests[row["test"]].kind != "model")
+    killers = {}
+    checks = {}
+    proofs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        broken = dict(zip(tests, pool.map(lambda test: baseline(test, test_dirs), tests)))
-        for row in selected:
-            if row["id"] not in results and broken[row["test"]]:
-                reason = f"test {row['test']} fails unmutated: {broken[row['test']]}"
-                results[row["id"]] = ("ERROR", reason)
-        pending = [row for row in selected if row["id"] not in results]
-        for row, result in zip(pending, pool.map(lambda row: run_mutant(row, test_dirs), pending)):
-            results[row["id"]] = result
+        runs = {pool.submit(run_mutant, row, tests[row["test"]]): row for row in pending}
+        for future in concurrent.futures.as_completed(runs):
+            row = runs[future]
+            status, reason, seed = future.result()
+            results[row["id"]] = (status, reason)
+            print(f"{status} {row['id']} {row['test']} {reason}".rstrip(), flush=True)
+            if status == "KILLED":
+                key = (row["test"], seed)
+                if key not in killers:
+                    checks[key] = pool.submit(baseline, tests[row["test"]], seed)
+                killers.setdefault(key, []).append(row["id"])
+            elif status == "SURVIVED" and row["id"] not in waivers and prove.proof_job(row):
+                proofs[row["id"]] = pool.submit(prove.prove, row, prove.TIMEOUT, 1)
 
-    proof_pool.shutdown(wait=True)
-    for row_id, future in proofs.items():
-        status, reason = results[row_id]
-        proof, note = future.result()
-        if status == "SURVIVED" and proof == "PASS":
-            results[row_id] = ("EQUIVALENT", f"proof passed, {note}")
-        elif status == "SURVIVED":
-            results[row_id] = (status, f"proof failed: {note}")
-        elif status == "KILLED" and proof == "PASS":
-            # Equivalent designs pass the same tests, so either the proof or the test is wrong.
-            results[row_id] = ("CONFLICT", f"killed ({reason}) yet proved equivalent")
+        for (name, seed), future in checks.items():
+            reason = future.result()
+            print(f"{'FAIL' if reason else 'PASS'} unmutated {name} seed {seed}", flush=True)
+            if reason:
+                for row_id in killers[(name, seed)]:
+                    results[row_id] = ("ERROR", f"{name} fails unmutated: {reason}")
+        for row_id, future in proofs.items():
+            proof, note = future.result()
+            if proof == "PASS":
+                results[row_id] = ("EQUIVALENT", f"proof passed, {note}")
+            else:
+                results[row_id] = ("SURVIVED", f"proof failed: {note}")
 
     counts = {}
     passed = 0
@@ -203,6 +298,11 @@ def main():
         print(f"{len(waivers)} waivers in {WAIVERS}, at most {MAX_WAIVERS} are allowed")
         failed += 1
     print(", ".join(f"{counts[status]} {status.lower()}" for status in sorted(counts)) or "none run")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(
+        f"{(usage.ru_utime + usage.ru_stime) / 60:.1f} CPU minutes in "
+        f"{(time.monotonic() - start) / 60:.1f} minutes on {options.jobs} jobs"
+    )
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

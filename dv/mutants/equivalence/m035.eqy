@@ -1,0 +1,36 @@
+[gold]
+read_slang -I gold/rtl gold/rtl/common/gctp_ram_sp.v gold/rtl/core/gctp_histogram_channel.v gold/rtl/core/gctp_histogram.v --top gctp_histogram -G ITEMS=16 -G PARTS=2 -G TW_PORTS=2 -G ORBIT=2
+prep -top gctp_histogram
+memory_map
+opt_clean
+# ports and flip-flops are the match points
+rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
+
+[gate]
+read_slang -I gate/rtl gate/rtl/common/gctp_ram_sp.v gate/rtl/core/gctp_histogram_channel.v gate/rtl/core/gctp_histogram.v --top gctp_histogram -G ITEMS=16 -G PARTS=2 -G TW_PORTS=2 -G ORBIT=2
+prep -top gctp_histogram
+memory_map
+opt_clean
+rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
+
+# The channels read the first-slot flag only with the beat flag, which is low in the cycle after
+# reset, so the reset value of the first-slot flag is never used. It is left unmatched, and the beat
+# flag is brought into the partitions that read it.
+[match *]
+gold-nomatch tbp_first_reg
+gate-nomatch tbp_first_reg
+
+[collect *]
+join *
+
+[partition *]
+amend tbp_beat_reg
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 600
