@@ -85,3 +85,8 @@ mutants:
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py --count $(MUTANT_COUNT) --seed $(MUTANT_SEED) \
 	  --files '$(MUTANT_FILES)'
+
+# COVERAGE
+.PHONY: coverage
+coverage:
+	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS)
