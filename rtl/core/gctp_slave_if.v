@@ -238,29 +238,42 @@ module gctp_slave_if #(
   reg [11:0] distance_reg;
   reg pulse_armed_reg;
   reg [11:0] pulse_count_reg;
+  reg pulse_due_reg;
+  reg pulse_armed_next;
+  reg [11:0] pulse_count_next;
 
+  always @(*) begin
+    pulse_armed_next = pulse_armed_reg;
+    pulse_count_next = pulse_count_reg;
+    if (crossing_end && pulse_armed_reg && pulse_count_reg != 12'd0) begin
+      pulse_count_next = pulse_count_reg - 12'd1;
+    end
+    if (step) begin
+      if (bcr_word) begin
+        pulse_armed_next = 1'b1;
+        pulse_count_next = distance_reg;
+      end else if (pulse_armed_reg && pulse_count_reg == 12'd0) begin
+        pulse_armed_next = 1'b0;
+      end
+    end
+  end
+
+  // The pulse is decided a cycle ahead, so that only a flop feeds the orbit counter's increment.
   always @(posedge clk) begin
     if (!rst_n) begin
       distance_reg    <= 12'd0;
       pulse_armed_reg <= 1'b0;
       pulse_count_reg <= 12'd0;
+      pulse_due_reg   <= 1'b0;
     end else begin
-      distance_reg <= distance;
-      if (crossing_end && pulse_armed_reg && pulse_count_reg != 12'd0) begin
-        pulse_count_reg <= pulse_count_reg - 12'd1;
-      end
-      if (step) begin
-        if (bcr_word) begin
-          pulse_armed_reg <= 1'b1;
-          pulse_count_reg <= distance_reg;
-        end else if (pulse_armed_reg && pulse_count_reg == 12'd0) begin
-          pulse_armed_reg <= 1'b0;
-        end
-      end
+      distance_reg    <= distance;
+      pulse_armed_reg <= pulse_armed_next;
+      pulse_count_reg <= pulse_count_next;
+      pulse_due_reg   <= pulse_armed_next && (pulse_count_next == 12'd0);
     end
   end
 
-  wire upstream_pulse = tick && pulse_armed_reg && (pulse_count_reg == 12'd0);
+  wire upstream_pulse = tick && pulse_due_reg;
 
   assign orbit_pulse_sel = slave_now ? upstream_pulse : orbit_pulse;
 
