@@ -118,9 +118,10 @@ Second reading
      - serious
      - A programmable threshold on free records and slots covering the round trip drives
        ``busy_out``.
-     - ``standalone_slave_readout``, ``standalone_slave_readout_links`` and
-       ``standalone_slave_readout_small`` (the loss with too small a threshold), against
-       expectations computed in the stand-alone testbench, not against the model
+     - ``sa_slave_readout``, ``sa_slave_readout_links`` and ``sa_slave_readout_small`` (the
+       loss with too small a threshold) against the model; ``standalone_slave_readout``,
+       ``standalone_slave_readout_links`` and ``standalone_slave_readout_small`` against
+       expectations computed in the stand-alone testbench
    * - One held calibration request is granted on every calibration crossing.
      - serious
      - A granted requester is ignored until its request has been zero on two successive samples.

@@ -175,9 +175,29 @@ differ for a reason other than statistics. Both factors are still compared exact
 Running
 -------
 
-``make test-top_NAME`` runs one registered test: the simulation, then ``dv/top/run.sh WORK``, which
+``make test`` runs the seeds that CI takes (``seed=`` in ``dv/tests.list``) and ``make test-long``
+adds the others (``long=``). ``make test-top_NAME`` runs one registered test: the simulation, then ``dv/top/run.sh WORK``, which
 runs the model on the logs in ``WORK`` and prints ``TEST PASSED`` when nothing differs. The logs,
 ``mismatches.txt`` and ``counters.json`` stay in ``build/test/top_NAME``.
+
+Stand-alone build
+-----------------
+
+The same testbench builds ``gctp_standalone`` when ``GCTP_STANDALONE`` is defined
+(``dv/top/standalone/files.f``). Its sizes come from ``gctp_tb_pkg``, ``stim.log`` starts with
+``BUILD standalone``, and the model takes its sizes and its stand-alone rules from that line. Two
+more models join the testbench:
+
+- an upstream processor (``gctp_tb_upstream``) with its own crossing numbering, a periodic BCR at a
+  programmable crossing, ECRs on request, random L1As at a set rate with its own simple dead-time
+  and trigger types. It sends one timing word per crossing at a set phase over a link of ``Lt``
+  cycles, and sees ``busy_out`` over a link of ``Lb`` cycles with the pipeline of a processor of
+  this design. On command it drops words, sends malformed ones or stops;
+- a monitor of ``busy_out``, logged on every change (``BO`` lines) and compared cycle by cycle.
+
+The upstream word at the DUT's ports is logged as ``U`` lines. The core and veto checkers hold in
+this build too: where the pattern generator replaces a port they check the aligner's own output and
+the replacement, and for events in slave mode the slave decision.
 
 Tests
 -----
@@ -406,6 +426,50 @@ Tests
      - busy fraction of every port from the sample of each local crossing, intervals from the
        crossing lock (its own sample included) not restarted by a re-lock, ``k`` read at the
        start of an interval, cleared by a core reset
+   * - ``sa_pattern``
+     - local mode with the pattern generator on ports 0 and 1 in a loop, then a one-shot pattern
+       over the end of the orbit on ports 0, 2 and 3, disabled, a length of 0, a length above 256,
+       a start at or above ORBIT, each taking effect at a boundary with random tables otherwise
+     - 10 loop wraps, a one-shot end, a loop cut short at the start crossing, 1,000 replaced
+       events, 6 boundaries
+     - replacement after the masks, running flag and entry number, take-effect at a REGS swap
+   * - ``sa_random``
+     - the random regression of ``top_random`` at the stand-alone sizes, with the pattern
+       generator, ECRs and blocks of 2 to 3 orbits (``sa_random_long``: 2 to 10 orbits)
+     - boundaries, L1As, replaced events
+     - the trigger path, veto and timing words at 256 items and one partition
+   * - ``sa_count_random``
+     - ``top_count_random`` at the stand-alone sizes: every counter and bin of every block read
+       whole and compared, both correction factors (``sa_count_random_long``: seven blocks of 2 to
+       10 orbits)
+     - whole blocks read, boundaries
+     - counting with zero mismatches in the stand-alone build
+   * - ``sa_slave``
+     - slave mode behind an upstream processor over links of several cycles that obeys
+       ``busy_out``, with its ECR and BCR; timing words, records, counters and ``busy_out``
+     - 200 slave L1As, an upstream lock, 1,000 cycles of unlocked busy, 100 ``busy_out`` edges
+     - crossing lock from the upstream BCR, decision, BCR, ECR and L1ID from upstream
+   * - ``sa_slave_readout``, ``sa_slave_readout_links``
+     - upstream dead-time 0, an upstream L1A on every crossing, ``m_axis_tready`` low, with
+       ``SA_BUSY_THRESH`` set for the round trip (links of 7 and 5, and of 18 and 12 cycles)
+     - 1,000 slave L1As, 10,000 cycles of threshold busy alone, 200 records
+     - no record lost or duplicated, ``STATUS.readout_overflow`` clear
+   * - ``sa_slave_readout_small``
+     - as above with the threshold too small
+     - a dropped record
+     - the loss the specification allows, ``STATUS.readout_overflow``, timing words and counts kept
+   * - ``sa_slave_changes``
+     - a change from local to slave mode and back at boundaries, lost upstream words, malformed
+       words, a lock lost and regained in mid-run
+     - a change each way, 2 re-locks, 3 lock losses, 300 missing and 8 malformed words, a dropped
+       L1A
+     - mode change, re-lock to the new orbit source, ``SA_STATUS``, ``SA_UP_ERRORS``,
+       ``SA_UP_DROPPED``
+   * - ``sa_resets``
+     - a core reset and a reference reset alone in mid-traffic in slave mode, with an access on
+       every port in the first cycle after each reset ends
+     - 2 upstream locks, 100 slave L1As
+     - reset of each domain alone, ``busy_out`` through a reset, no transfer accepted in reset
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
@@ -466,3 +530,11 @@ Where the specification leaves a choice, the model takes these readings:
   cycles) before ``RVALID``. A gate that a reference reset overlaps within 8 cycles of either end
   may or may not count.
 - ``freq_done`` is set at the end of every gate that stores its count, within 25 cycles.
+- In the stand-alone build an indexed register whose index the build does not have (``ECR_*`` and
+  ``PART_*`` of partitions 1 to 3, ports 8 and up) is unmapped, bits 31:16 of ``PORT_PARTITION``
+  read zero, and TAV of an item on an absent partition is 0.
+- ``SA_STATUS.lock_lost`` is set only when a locked upstream becomes unlocked. An upstream word
+  arriving in the crossing of the crossing lock is ignored with its BCR, and the L1A bit of a
+  dropped second word does not count in ``SA_UP_DROPPED``. ``SA_STATUS`` and the upstream counters
+  are read within the table path's latency, so a read may miss an event of its last 26 cycles.
+- The free crossing slots of the threshold rule stop at zero.
