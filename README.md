@@ -53,10 +53,18 @@ Built and tested in this release, central build:
 - Frequency meter against the 100 MHz reference and busy monitor per port.
 - AXI4-Lite register block with shadow copies and host access to every table.
 
-Stand-alone build (256 items, one partition, 8 ports): the top, the SRAM pattern generator and the
-slave mode are built, pass lint and elaboration, and are tested by unit tests and by a stand-alone
-testbench whose expectations are computed in the testbench from the interface specification. The
-reference model does not run at the stand-alone sizes yet.
+Stand-alone build (`gctp_standalone`: 256 items, one partition, 8 input and 8 timing ports) from
+the same core, with:
+
+- an SRAM pattern generator of 256 crossings that replaces the aligner output of chosen ports, once
+  per orbit or in a loop from a start crossing;
+- a slave mode that takes the crossing number, BCR, ECR, L1A and trigger type from an upstream
+  processor's timing word, with upstream lock, missing and malformed word detection;
+- `busy_out`, the OR of the local veto, a programmable readout threshold that covers the round trip
+  to the upstream processor, and the unlocked upstream in slave mode.
+
+It is tested at the top level against the same reference model as the central build, and by unit
+tests and a second testbench whose expectations are computed from the specification.
 
 ## Documents
 
@@ -75,18 +83,30 @@ The test command is `make lint test elab mutants`, which `.ci/run` runs.
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the central and stand-alone builds, and the formatter check |
-| `make test` | every test in `dv/tests.list`, unit and top level, on fixed seeds |
-| `make test-NAME` | one registered test |
+| `make test` | every test in `dv/tests.list`, unit and top level, on the seeds that CI takes (`seed=`) |
+| `make test-NAME` | one registered test on its CI seeds |
+| `make test-long`, `make test-long-NAME` | every seed (`seed=` and `long=`) of every test or of one test, logs in `build/test-long` |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, for units whose own tests pass, with the equivalence proofs of surviving rows |
 | `make mutants-equivalence` | the equivalence proofs alone |
 | `make mutants-draw` | adds drawn rows to the mutant table (`MUTANT_FILES` limits the draw to some sources) |
 | `make formal` | SymbiYosys proofs at the formal size (`formal/*/*.sby`) |
 | `make prescale-accuracy` | the prescale accuracy measurement |
-| `make synth` | full-size synthesis of `gctp_central` at 400 MHz, slow corner |
+| `make synth` | full-size synthesis of both builds at 400 MHz, slow corner, one after the other |
+| `make synth-central`, `make synth-standalone` | the same for one build |
 | `make synth-MODULE` | synthesis of one module with `syn/unit.sdc` |
+| `make coverage` | line and branch coverage of `rtl/` over the registered tests, against 90% (does not pass yet, see the known issues) |
 
 The tools used for each step are listed in `tools/README.rst`.
+
+### Long runs
+
+CI takes one seed of every top-level scenario and the unit-test seeds. `make test-long` adds seed
+2 of `top_random`, `top_count_random`, `top_readout_window_change`, `top_cal_partitions`,
+`top_cal_round_robin`, `top_cal_relock`, `top_mon_freq`, `top_mon_busy`, `regs`, `timing` and
+`aligner`, seeds 2 and 3 of `counters`, and the stand-alone runs `sa_random_long` and
+`sa_count_random_long` (blocks of 2 to 10 orbits). We run it before a release and after changes to
+the core or the top-level testbench.
 
 ## Measured results
 
@@ -95,7 +115,9 @@ Measured on this release with the make target named in each row.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency, aligner output to timing word | exactly 8 crossings for every item, port and configuration | 8 crossings on every port for all 1,024 items over three configurations, and in every other top-level test | `make test-top_latency` |
-| counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random` (seeds 1 and 2, blocks of 2 to 10 orbits, at least six blocks each), `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views | `make test-top_count_random`, `make test-top_count_flush`, `make test-top_count_orbit_errors`, `make test-top_count_switch` |
+| counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random` (seeds 1 and 2, blocks of 2 to 10 orbits, at least six blocks each), `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views | `make test-long-top_count_random`, `make test-top_count_flush`, `make test-top_count_orbit_errors`, `make test-top_count_switch` |
+| counting in the stand-alone build, the same check | zero mismatches | 0 mismatches in `sa_count_random` (three blocks of 2 to 3 orbits) and `sa_count_random_long` (seven blocks of 2 to 10 orbits) | `make test-sa_count_random`, `make test-long-sa_count_random_long` |
+| slave-mode readout: upstream dead-time 0, an upstream L1A on every crossing, `tready` low | no record lost or duplicated with `SA_BUSY_THRESH` set for the round trip | 0 lost, 0 duplicated, `readout_overflow` clear, with links of 7 and 5 cycles and of 18 and 12 cycles; with too small a threshold records are lost and `readout_overflow` is set, as the specification allows | `make test-sa_slave_readout`, `make test-sa_slave_readout_links`, `make test-sa_slave_readout_small` |
 | dead-time correction factors from counts and from per-bunch dead-time | reproduced exactly from the hardware counts, and agreeing within the test plan's binomial tolerance | both factors of every luminosity item reproduced to 1e-9; 12 of 15 and 20 of 20 agreement checks made and passed (blocks cut by a re-lock are not checked for agreement) | `make test-top_count_orbit_errors`, `make test-top_count_switch` |
 | counter engine against an independent count | zero mismatches | 0 mismatches over about 120,000 closed-set and 35,000 open-set values per seed at the central size and 250,000 at the formal size | `make test-counters`, `make test-counters_small` |
 | prescale accuracy, random mode, 100,000 TBPs | within 3 sigma of 1/P | P = 1: exact; 1.5: -0.98 sigma; 7.25: -1.01 sigma; 1,000: -1.10 sigma (distinct seeds); -0.37, -0.03 and -1.20 sigma with zero seeds written | `make prescale-accuracy` |
@@ -106,32 +128,50 @@ Measured on this release with the make target named in each row.
 | records neither lost nor duplicated | proved | bounded proof passes at 100 cycles (lock, the first records, any `tready`) | `make formal` |
 | isolation: a masked busy never vetoes, a calibration grant sets only its own partition's input | proved | unbounded proofs pass | `make formal` |
 | veto proof: no L1A inside dead-time or beyond a bucket | proved | bounded proof at 120 cycles | `make formal` |
-| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +8.1 ps by the synthesis estimate (+4 ps by its layout estimate), 2,130,752 cells, 290 RAM macros | `make synth` |
-| mutants of the units in `dv/mutants/units_ready.list` | every one killed, proved equivalent or waived (at most two) | 25 killed, 8 proved equivalent, 1 waived (m031, a counter-engine add enable whose extra loads reach no write) | `make mutants` |
+| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +242.5 ps by the synthesis estimate, 2,131,059 cells, 290 RAM macros | `make synth-central` |
+| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +66.6 ps by the synthesis estimate, 859,966 cells, 260 RAM macros | `make synth-standalone` |
+| mutants of the units in `dv/mutants/units_ready.list` | every one killed, proved equivalent or waived (at most two) | 39 rows of 13 units: 29 killed, 8 proved equivalent, 2 waived (m030, a register-index default that no read takes, whose proof is too slow for the run; m031, a counter-engine add enable whose extra loads reach no write) | `make mutants` |
 | unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps, readout builder +305.8 ps, calibration arbiter +191 ps, monitors +382 ps | `make synth-gctp_counters` and likewise |
 
 ## Known issues
 
-- The stand-alone build is checked by unit tests and by a testbench whose expectations are computed
-  from the specification in the testbench itself. The reference model does not run at the
-  stand-alone sizes, so stand-alone counting is not compared with the model, and synthesis of
-  `gctp_standalone` showed -47.5 ps worst slack in the prescaler's cut divider (synthesis estimate,
-  run by hand, no make target yet).
-- `make pnr` and `make coverage` do not exist yet. The synthesis figures are estimates without
-  layout, and the central build meets 2.5 ns by only a few picoseconds.
-- Mutant m031 (counter engine) survives its test and is waived with the reason in
-  `dv/mutants/waivers.list`; no equivalence proof was run for it.
-- The mutant rows of the histogrammer, monitoring port, calibration arbiter, monitors and readout
-  builder (m034 to m042) are drawn but not run: the tests that catch them are top-level tests of
-  several minutes each, which would take the mutant run past its time budget. Only the counter
-  engine, pattern generator and slave interface joined the mutant run.
+- `make coverage` exists but does not pass. Under Verilator every registered testbench compiles,
+  but the top-level and stand-alone scenarios were not run to the end: their scenario code builds
+  into one very large coroutine that compiles only without optimization, and then runs several
+  times slower than the simulator. `veto_standalone` fails from a random initial state in
+  Verilator (an item table entry the testbench expects to be zero reads back nonzero), which is not
+  yet explained. The 16 unit tests that did run covered 99.7% of their lines and 98.5% of their
+  branches, which is not a figure for the whole RTL. Verilator 5.052 gives `$past` of a signal
+  declared inside a generate loop the value of the first iteration, and `a_results_held` of the
+  veto checker still uses such a signal.
+- `make pnr` does not exist yet. The synthesis figures are estimates without layout.
+- CI time: `.ci/run` took 26 minutes on 8 jobs with 174 CPU minutes (`make test` 147.5 of them,
+  70 tests), so on 2 cores it is expected to take about 90 minutes, inside its limit but over the
+  hour we aim at. CI already keeps only one seed of each top-level scenario; the set-up of every
+  top-level scenario (about 72,000 cycles) is most of what remains.
+- Mutants m030 (register block) and m031 (counter engine) are waived, with their reasons in
+  `dv/mutants/waivers.list`. m030 has an equivalence proof job that is too slow for the mutant run;
+  no proof was run for m031. Both waivers are now used.
+- The histogrammer and monitoring-port rows (m034 to m037) are drawn and have their catching tests
+  and proof, but their units are not in the mutant run: the tests that catch them take about five
+  CPU minutes a mutant. A short scenario that closes one block with every histogram channel
+  selected and reads both views at random start bins would let them join.
+- No registered test reads the open counter set across a block boundary after the first drain, and
+  the counter engine's zero answer for an open read in flight at the change-over is reached only in
+  the counter engine's unit test.
+- Stand-alone build: the phase of a mode change after the crossing lock and the timing of a
+  `SA_BUSY_THRESH` write on `busy_out` are pinned by the model's own tests only, because in the
+  top-level tests another cause always holds `busy_out` at those edges. An upstream L1A inside the
+  local simple dead-time was not seen in slave mode. The CI seeds of `sa_random` and
+  `sa_count_random` use blocks of 2 to 3 orbits; blocks of 2 to 10 orbits run in `make test-long`.
 - The conservation and record proofs are bounded (290 and 100 cycles). A full record queue and a
   store near its limit are reached in simulation only. L1A implies TAV, the aligner latency, and the
   dead-time and bucket limits through the core did not close as proofs; they run as concurrent
   assertions in every top-level test, and the veto-level dead-time and bucket proof is bounded at
-  120 cycles.
+  120 cycles. No proof covers the stand-alone build's pattern generator or slave mode.
 - `make formal` was run task by task, not end to end in one run, and its tasks take about ten
-  minutes each on a loaded machine.
+  minutes each on a loaded machine. The core checker changed for the stand-alone build; its nine
+  formal tasks read the same 62 assertions in the formal build, but were not rerun.
 - The readout busy rule is conservative: busy rises once the oldest queued record is about 71
   crossings old, however few slots are really in use.
 - After `ORBIT_NUMBER` wraps at 2^32 (about 4.4 days) the calibration turn follows the count since
