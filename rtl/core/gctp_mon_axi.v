@@ -285,14 +285,16 @@ module gctp_mon_axi #(
         bad_reg <= (s_axi_arsize != SIZE_8) || (s_axi_arburst != BURST_INCR);
         word_reg <= s_axi_araddr[23:3];
         left_reg <= s_axi_arlen;
-        setup_reg <= 2'd1;
         walk_reg <= 1'b1;
         empty_seen_reg <= 1'b0;
       end else if (last_taken) begin
         burst_reg <= 1'b0;
       end
 
-      if (setup_reg == 2'd1) begin
+      // A new address restarts the set-up, also where a short burst ended before its set-up did.
+      if (ar_take) begin
+        setup_reg <= 2'd1;
+      end else if (setup_reg == 2'd1) begin
         times85_reg <= times85;
         setup_reg   <= 2'd2;
       end else if (setup_reg == 2'd2) begin
