@@ -1332,8 +1332,8 @@ busy_out
 
 It is set by the first clock edge of a core reset and stays high until the phase lock: it falls,
 unless another cause holds it, in the second cycle after the first ``bc_strobe``. It is driven in
-local mode too. Before the crossing lock, a write of ``SA_CTRL.slave`` changes ``busy_out`` in the
-cycle in which its write response is presented.
+local mode too. Before the crossing lock, a write of ``SA_CTRL.slave`` takes effect at once, in the
+cycle its write response is first presented, and ``busy_out`` follows one cycle later.
 
 In slave mode the readout builder's own reserve cannot stop an upstream L1A, so the threshold must
 cover the L1As that the upstream processor can still send after ``busy_out`` rises. Let Lt be the

@@ -320,7 +320,10 @@ module gctp_slave_if #(
 
   wire host_go = host_valid && !host_ack_reg;
   wire host_bad = !reg_hit || (host_write && reg_read_only);
-  wire commit = host_go && host_write && !host_bad;
+
+  // A write lands with the acknowledge, so that it takes effect in the cycle the write response
+  // is first presented, as the registers of the register block do.
+  wire commit = host_valid && host_ack_reg && host_write && !host_bad;
   wire [3:0] status_clear = (commit && reg_number == R_STATUS) ? host_wdata[3:0] : 4'd0;
 
   // Register fields end at bit 14.
