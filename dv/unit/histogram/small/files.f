@@ -1,0 +1,2 @@
++define+HIST_SMALL
+-f dv/unit/histogram/files.f
