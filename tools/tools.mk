@@ -1,7 +1,9 @@
 # SIMULATOR
 # The test scripts set files, seed and plusargs for each run, and the test runner a compile cache
-# of its own for each worker (cache), which the other scripts leave unset.
-SIM_RUN = poppy sim -f "$$files" --top tb --seed "$$seed" $${cache:+--cache "$$cache"} $$plusargs
+# of its own for each worker (cache), which the other scripts leave unset. The design under test
+# (dut) starts from a random two-state value in every flop and memory, drawn from the seed.
+SIM_RUN = poppy sim -f "$$files" --top tb --seed "$$seed" $${cache:+--cache "$$cache"} \
+  $${dut:+--two-state=random:"$$seed" --two-state-module "$$dut"} $$plusargs
 SIM_BUILD = poppy sim -f "$$files" --top tb --lint-only
 export SIM_RUN SIM_BUILD
 
