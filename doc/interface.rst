@@ -84,8 +84,9 @@ Clocks and resets
 
 A core reset returns every register, counter, queue and state machine of the core domain to its
 reset value. Table RAMs keep their contents, except that the item enables and prescales of both
-banks read zero after reset, so no item fires until software has configured it. While ``rst_n`` is
-low no port accepts a transfer: the AXI ready outputs are low, ``s_axi*`` and ``s_axil*`` responses
+banks read zero after reset, so no item fires until software has configured it. The other table
+fields, such as an item's partition and trigger type in ``ITEM_OUTPUT``, are undefined until
+software first writes them after power-up. While ``rst_n`` is low no port accepts a transfer: the AXI ready outputs are low, ``s_axi*`` and ``s_axil*`` responses
 are not given, input words are ignored, ``m_tw_valid`` and ``m_axis_tvalid`` are low. A core reset
 alone leaves the reference counter running.
 

@@ -25,6 +25,7 @@ class Test:
         self.long_seeds = []
         self.timeout = DEFAULT_TIMEOUT
         self.plusargs = []
+        self.dut = None
         self.problem = None
         if kind not in KINDS:
             self.problem = f"unknown kind {kind}"
@@ -35,6 +36,8 @@ class Test:
                 self.long_seeds = [int(seed) for seed in arg[5:].split(",") if seed]
             elif arg.startswith("timeout="):
                 self.timeout = int(arg[8:])
+            elif arg.startswith("dut="):
+                self.dut = arg[4:]
             elif arg.startswith("+"):
                 self.plusargs.append(arg)
             else:
@@ -51,6 +54,54 @@ class Test:
         if long_run or not self.seeds:
             return self.seeds + self.long_seeds
         return self.seeds
+
+
+def source_files(files, defines):
+    """The sources of a file list, with the +define+ names it sets."""
+    sources = []
+    for line in Path(files).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            sources += source_files(line[3:].strip(), defines)
+        elif line.startswith("+define+"):
+            defines.add(line[len("+define+"):].split("=", 1)[0])
+        elif line and not line.startswith(("+", "-")):
+            sources.append(Path(line))
+    return sources
+
+
+def find_dut(test):
+    """The module of the design under test, which starts from a random state: the dut= field, or
+    else the module of the testbench's instance named dut. Returns (module, problem)."""
+    defines = set()
+    try:
+        sources = source_files(test.directory / "files.f", defines)
+        texts = {path: path.read_text(errors="replace") for path in sources}
+    except OSError as error:
+        return None, f"cannot read the file list: {error}"
+    modules = set()
+    for text in texts.values():
+        modules.update(re.findall(r"^\s*module\s+(\w+)", text, re.MULTILINE))
+    name = test.dut
+    if name is None:
+        found = set()
+        for path, text in texts.items():
+            if path.parts[0] == "rtl":
+                continue
+            for match in re.finditer(r"(`?\w+)\s*(?:#\s*\((?:[^;]*?)\))?\s*\bdut\s*\(", text):
+                word = match.group(1)
+                if word.startswith("`"):
+                    # A macro names one of several tops. Take the one the file list holds.
+                    found.update(re.findall(rf"`define\s+{word[1:]}\s+(\w+)", text))
+                else:
+                    found.add(word)
+        found &= modules
+        if len(found) != 1:
+            return None, "no single instance named dut in the testbench; give dut= in the test list"
+        name = found.pop()
+    if name not in modules:
+        return None, f"module {name} of dut= is not in the file list"
+    return name, None
 
 
 def read_table(path, columns):
@@ -178,6 +229,10 @@ def run_seeds(test, log_dir, sim_command, long_run, cache):
         if not files.exists():
             log.write(f"{files} is missing\n")
             return f"{files} is missing", cpu
+        dut, problem = find_dut(test)
+        if problem:
+            log.write(f"{problem}\n")
+            return problem, cpu
         script = test.directory / "run.sh"
         if test.kind == "model" and not script.exists():
             log.write(f"{script} is missing\n")
@@ -189,9 +244,10 @@ def run_seeds(test, log_dir, sim_command, long_run, cache):
                 seed=str(seed),
                 plusargs=" ".join(test.plusargs + [f"+test_dir={work}"]),
                 cache=str(cache),
+                dut=dut,
             )
             log.write(
-                f"# {test.name}: files={files} seed={seed} "
+                f"# {test.name}: files={files} seed={seed} dut={dut} "
                 f"plusargs={environment['plusargs']}\n"
             )
             returncode, text, timed_out, used = run_command(

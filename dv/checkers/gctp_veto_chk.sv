@@ -201,6 +201,16 @@ module gctp_veto_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tav_valid |-> (tav_bits & ~tap_ref[tav_slot]) == '0);
 
+  // RESULTS HELD THROUGH THE CROSSING
+  // Checked on the whole vectors outside the partition loop. Verilator takes $past, $stable and
+  // every delay of a signal declared inside a generate loop from the loop's first iteration.
+  a_results_held :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_locked && phase != 4'd0 && $past(
+      phase_locked
+  ) |-> $stable(
+      {res_l1a, res_ttype, res_tap_or, res_veto, res_veto_src}
+  ));
+
   generate
     for (genvar q = 0; q < PARTS; q++) begin : g_part
       wire [SRCS-1:0] src = res_veto_src[SRCS*q+:SRCS];
@@ -217,12 +227,6 @@ module gctp_veto_chk #(
       a_ttype_l1a :
       assert property (@(posedge clk) disable iff (!rst_n)
           res_ttype[8*q+:8] != 8'd0 |-> res_l1a[q]);
-      a_results_held :
-      assert property (@(posedge clk) disable iff (!rst_n) phase_locked && phase != 4'd0 && $past(
-          phase_locked
-      ) |-> $stable(
-          {res_l1a[q], res_ttype[8*q+:8], res_tap_or[q], res_veto[q], src}
-      ));
 
       // SIMPLE DEAD-TIME
       a_deadtime :

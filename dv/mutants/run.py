@@ -148,11 +148,16 @@ def run_seed(root, test, seed, log_dir, stop_early):
     files = test.directory / "files.f"
     if not (root / files).exists():
         return f"{files} is missing"
+    # The design starts from a random state, as in the test run.
+    dut, problem = run_tests.find_dut(test)
+    if problem:
+        return problem
     environment = dict(os.environ)
     environment.update(
         files=str(files),
         seed=str(seed),
         plusargs=" ".join(test.plusargs + [f"+test_dir={work}"]),
+        dut=dut,
     )
     with open(log_dir / f"{test.name}_{seed}.log", "w") as log:
         returncode, text, timed_out, failing = run_command(

@@ -198,6 +198,7 @@ module tb;
   bit [1:0] tab_part[2][ITEMS];
   bit tab_en[2][ITEMS];
   bit [7:0] tab_tt[2][ITEMS];
+  bit tab_known[2][ITEMS];  // partition and trigger type written since power-up
   int enabled_items[2][PARTS][$];
 
   // Model veto state
@@ -539,13 +540,21 @@ module tb;
       tab_part[~gen_bank][item] = part;
       tab_en[~gen_bank][item]   = en;
       tab_tt[~gen_bank][item]   = tt;
+      tab_known[~gen_bank][item] = 1;
     end
   endtask
+
+  // Only the enable is reset, so the partition and trigger type of an entry never written since
+  // power-up are not checked.
+  function automatic bit [31:0] item_read_mask(bit bank, int item);
+    return tab_known[bank][item] ? 32'hFFFF_FFFF : 32'hFFFF_00FC;
+  endfunction
 
   task automatic read_item(int item);
     bit [31:0] rd;
     bit err;
     bit [31:0] want;
+    bit [31:0] mask;
     host_access(0, item, $urandom, rd, err);
     if (item >= ITEMS) begin
       if (err !== 1'b1 || rd !== 32'd0) fail($sformatf("read item %0d beyond the build", item));
@@ -554,7 +563,8 @@ module tb;
     want = {
       16'd0, tab_tt[~gen_bank][item], 5'd0, tab_en[~gen_bank][item], tab_part[~gen_bank][item]
     };
-    if (err !== 1'b0 || rd !== want) begin
+    mask = item_read_mask(~gen_bank, item);
+    if (err !== 1'b0 || (rd & mask) !== (want & mask)) begin
       fail($sformatf("read item %0d: %h err %b, expected %h", item, rd, err, want));
     end
   endtask
@@ -612,7 +622,8 @@ module tb;
     end while (host_ack !== 1'b1 && waited < 10);
     want = {16'd0, tab_tt[1][item], 5'd0, 1'b0, tab_part[1][item]};
     checks++;
-    if (host_ack !== 1'b1 || host_err !== 1'b0 || host_rdata !== want) begin
+    if (host_ack !== 1'b1 || host_err !== 1'b0 ||
+        (host_rdata & item_read_mask(1, item)) !== (want & item_read_mask(1, item))) begin
       fail($sformatf(
            "read in the first cycle after reset: ack %b err %b data %h, expected %h",
            host_ack,
