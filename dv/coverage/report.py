@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import fnmatch
+import json
 import re
 import sys
 from collections import defaultdict
@@ -9,6 +10,9 @@ from pathlib import Path
 GOAL = 90.0
 SOURCES = "rtl/"
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+MODEL = Path(__file__).resolve().parent.parent / "model"
+GOALS_SECTION = "Cover goals"
+PLAN_SECTION = "Goals not reached in CI"
 
 
 def read_points(path):
@@ -68,10 +72,92 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def ranges(numbers):
+    spans = []
+    for number in sorted(numbers):
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def model_goals():
+    """The cover goals of every scenario, as the reference model holds them."""
+    sys.path.insert(0, str(MODEL))
+    import gctp_model
+    import gctp_periphery
+    goals = {}
+    for table in (gctp_model.COVER_GOALS, gctp_periphery.COVER_GOALS):
+        for scenario, points in table.items():
+            goals.setdefault(scenario, {}).update(points)
+    return goals
+
+
+def plan_waivers(path):
+    """Goals that the test plan lists as not reached in CI: the rows of the list table under its
+    heading, each a goal (SCENARIO.POINT, CHECKER.LABEL or FILE:LINE of a cover property) and a
+    reason."""
+    lines = Path(path).read_text().splitlines()
+    waivers = {}
+    problems = []
+    try:
+        start = lines.index(PLAN_SECTION) + 2
+    except ValueError:
+        return waivers, [f"{path}: no section {PLAN_SECTION!r}"]
+    row = None
+    for number in range(start, len(lines)):
+        line = lines[number]
+        if number + 1 < len(lines) and re.fullmatch(r"[-=~]{3,}", lines[number + 1]):
+            break
+        goal = re.match(r"^\s*\* - ``([^`]+)``\s*$", line)
+        reason = re.match(r"^\s*- (\S.*)$", line)
+        if goal:
+            row = goal.group(1)
+            waivers[row] = ""
+        elif reason and row is not None and not waivers[row]:
+            waivers[row] = reason.group(1)
+        elif row is not None and waivers[row] and line.strip():
+            waivers[row] += " " + line.strip()
+    for goal, reason in waivers.items():
+        if goal != "goal" and not reason:
+            problems.append(f"{path}: cover goal {goal} is listed without a reason")
+    waivers.pop("goal", None)
+    return waivers, problems
+
+
+def plan_properties(path):
+    """The cover properties that the test plan names, as CHECKER.LABEL: the rows of the table
+    under its cover goals heading whose first two cells are a checker and a label."""
+    text = Path(path).read_text()
+    start = text.find(GOALS_SECTION + "\n")
+    if start < 0:
+        return set(), [f"{path}: no section {GOALS_SECTION!r}"]
+    end = text.find(PLAN_SECTION + "\n", start)
+    rows = re.findall(r"^\s*\* - ``(\w+)``\s*\n\s*- ``(\w+)``\s*$", text[start:end], re.MULTILINE)
+    return {f"{checker}.{label}" for checker, label in rows}, []
+
+
+def read_goal_runs(folder):
+    """Cover points of the model, summed over the runs of each scenario."""
+    reached = {}
+    runs = {}
+    for path in sorted(Path(folder).glob("*.json")):
+        run = json.loads(path.read_text())
+        scenario = run["scenario"]
+        runs[scenario] = runs.get(scenario, 0) + 1
+        counts = reached.setdefault(scenario, {})
+        for name, value in run["cover"].items():
+            counts[name] = counts.get(name, 0) + value
+    return reached, runs
+
+
 def main():
     parser = argparse.ArgumentParser(description="Line and branch coverage of the RTL.")
     parser.add_argument("data")
     parser.add_argument("exclusions")
+    parser.add_argument("--goals", required=True, help="folder of the model's cover points")
+    parser.add_argument("--plan", required=True, help="test plan listing goals outside CI")
     parser.add_argument("--out")
     options = parser.parse_args()
 
@@ -87,15 +173,18 @@ def main():
         name, line, _, page, comment = key
         if not name.startswith(SOURCES):
             continue
-        if page == "v_line":
-            for number in span_lines(spans[key], line):
-                if excluded(entries, name, number):
-                    excluded_count["line"] += 1
-                    continue
-                # A line counts as run only when every block that holds it has run.
-                previous = line_hits[name].get(number, True)
-                line_hits[name][number] = previous and count > 0
-        elif page == "v_branch":
+        if page not in ("v_line", "v_branch"):
+            continue
+        # Verilator gives the lines of an if or case arm to its branch point, not to a line point,
+        # so both kinds of point hold lines. A line counts as run only when every point that holds
+        # it has run.
+        for number in span_lines(spans[key], line):
+            if excluded(entries, name, number):
+                excluded_count["line"] += 1
+                continue
+            previous = line_hits[name].get(number, True)
+            line_hits[name][number] = previous and count > 0
+        if page == "v_branch":
             if excluded(entries, name, line):
                 excluded_count["branch"] += 1
                 continue
@@ -106,17 +195,24 @@ def main():
                 uncovered_branches.append(f"{name}:{line} {comment}")
 
     # USER COVER POINTS
+    # A labelled cover property is named CHECKER.LABEL, an unlabelled one FILE:LINE.
     cover = defaultdict(int)
     for key, count in points.items():
         if key[3] == "v_user":
-            cover[f"{key[0]}:{key[1]}"] += count
+            name = f"{Path(key[0]).stem}.{key[4]}" if key[4] else f"{key[0]}:{key[1]}"
+            cover[name] += count
 
     rows = []
+    low = []
     totals = [0, 0, 0, 0]
     for name in sorted(set(line_hits) | set(branches)):
         lines = line_hits[name]
         line_hit = sum(lines.values())
         branch_hit, branch_total = branches[name]
+        if percent(line_hit, len(lines)) < GOAL or percent(branch_hit, branch_total) < GOAL:
+            low.append(f"  {name}: lines {ranges(n for n, run in lines.items() if not run)}")
+            low += ["    branch " + text.split(":", 1)[1] for text in uncovered_branches
+                    if text.startswith(name + ":")]
         rows.append(f"{name:44} {line_hit:6}/{len(lines):<6} {percent(line_hit, len(lines)):6.1f}%"
                     f" {branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):6.1f}%")
         totals[0] += line_hit
@@ -132,9 +228,53 @@ def main():
                f" {totals[2]:6}/{totals[3]:<6} {branch_total:6.1f}%")
     out.append(f"excluded: {excluded_count['line']} line points, {excluded_count['branch']} branches")
     out.append("")
+    out.append("files under 90%, with the lines never run and the branches never taken:")
+    out += low or ["  none"]
+
+    # COVER GOALS
+    waivers, plan_problems = plan_waivers(options.plan)
+    problems += plan_problems
+    used_waivers = set()
+    reached, runs = read_goal_runs(options.goals)
+    out.append("")
+    out.append("cover goals of the model, summed over the runs of each scenario (reached/needed):")
+    for scenario, points in sorted(model_goals().items()):
+        counts = reached.get(scenario, {})
+        out.append(f"  {scenario} ({runs.get(scenario, 0)} runs)")
+        for point, minimum in sorted(points.items()):
+            goal = f"{scenario}.{point}"
+            count = counts.get(point, 0)
+            note = ""
+            if count < minimum:
+                if goal in waivers or scenario in waivers:
+                    used_waivers.add(goal if goal in waivers else scenario)
+                    note = "  not reached, listed in the test plan"
+                else:
+                    problems.append(f"cover goal {goal} reached {count}, needs {minimum}")
+                    note = "  NOT REACHED"
+            out.append(f"    {point:40} {count:>10}/{minimum}{note}")
+    for scenario in sorted(set(reached) - set(model_goals())):
+        out.append(f"  {scenario} ({runs[scenario]} runs): no goals in the model")
+
+    out.append("")
     out.append("cover properties of the checkers:")
     for place, count in sorted(cover.items()):
-        out.append(f"  {place:50} {count}")
+        note = ""
+        if not count:
+            if place in waivers:
+                used_waivers.add(place)
+                note = "  not reached, listed in the test plan"
+            else:
+                problems.append(f"cover property {place} never reached")
+                note = "  NOT REACHED"
+        out.append(f"  {place:50} {count}{note}")
+    named, plan_problems = plan_properties(options.plan)
+    problems += plan_problems
+    for place in sorted(named - set(cover)):
+        problems.append(f"cover property {place} of the test plan is in no build")
+        out.append(f"  {place:50} -  NOT BUILT")
+    for goal in sorted(set(waivers) - used_waivers):
+        problems.append(f"{options.plan}: listed cover goal {goal} is reached or unknown")
     out.append("")
     out.append("branches never taken:")
     out += ["  " + text for text in uncovered_branches]
@@ -146,9 +286,6 @@ def main():
     for name, value in (("line", line_total), ("branch", branch_total)):
         if value < GOAL:
             problems.append(f"{name} coverage {value:.1f}% is below {GOAL:.0f}%")
-    for place, count in sorted(cover.items()):
-        if not count:
-            problems.append(f"cover property {place} never reached")
     out += [f"FAIL {text}" for text in problems]
     if problems:
         status = 1
@@ -160,6 +297,8 @@ def main():
         Path(options.out).write_text(text)
     head = out.index("")
     print("\n".join(out[:head]))
+    print("\n".join(out[out.index("files under 90%, with the lines never run and the branches "
+                                "never taken:"):][:40]))
     print("\n".join(line for line in out if line.startswith(("FAIL", "PASS"))))
     return status
 

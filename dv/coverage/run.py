@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import resource
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -17,18 +19,19 @@ HERE = Path(__file__).resolve().parent
 TESTS = Path("dv/tests.list")
 EXCLUSIONS = HERE / "exclusions.list"
 CONFIG = HERE / "coverage.vlt"
+TEST_PLAN = Path("doc/test_plan.rst")
 
-OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# BUILDS
+# The instrumented C++ is compiled at -O1 and its run-once code at -O0. Against -O0 throughout,
+# -O1 costs about half as much again to compile, and a seed then runs more than ten times faster.
+# A testbench with more C++ than this is a large build. Large builds run one at a time, with all
+# the jobs, and before the small ones, which share the jobs among them.
+LARGE_BUILD = 5_000_000
 
-# The scenario tasks of the top-level testbench are inlined into one coroutine of several hundred
-# thousand lines, which the compiler cannot optimize in reasonable time and memory. A build with a
-# source file that large is compiled unoptimized, and its runs are slower.
-LARGE_SOURCE = 20_000_000
-UNOPTIMIZED = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
-
-# The time-outs of the test list are set for the simulator of the test target. Instrumented and
-# partly unoptimized runs take several times as long.
-TIMEOUT_SCALE = 6
+# The time-outs of the test list are set for the simulator of the test target. Instrumented runs
+# can take several times as long.
+TIMEOUT_SCALE = 4
+BUILD_TIMEOUT = 3600
 
 # Warnings stay in the build log. The lint target judges them, not this one.
 VERILATOR_OPTIONS = [
@@ -47,6 +50,7 @@ VERILATOR_OPTIONS = [
     "--top-module", "tb",
 ]
 RUNTIME = re.compile(r"^verilated.*\.[od]$")
+COVER_LINE = re.compile(r"^cover: (.*)$", re.MULTILINE)
 
 
 def flatten(path, lines):
@@ -67,54 +71,83 @@ def slug(directory):
     return str(directory).strip("/").replace("/", "_")
 
 
-def build(directory, work, jobs):
-    target = work / "build" / slug(directory)
-    objects = target / "obj"
-    runtime = work / "build" / "runtime"
-    target.mkdir(parents=True, exist_ok=True)
-    files = target / "files.f"
-    files.write_text("\n".join(flatten(directory / "files.f", [])) + "\n")
-    start = time.monotonic()
-    with open(target / "build.log", "w") as log:
-        for command in (["verilator", *VERILATOR_OPTIONS, str(CONFIG), "-f", str(files),
-                         "-Mdir", str(objects)],
-                        ["make", "-s", "-C", str(objects), "-f", "Vtb.mk", f"-j{jobs}"]):
-            if command[0] == "make":
-                largest = max(path.stat().st_size for path in objects.glob("*.cpp"))
-                command += UNOPTIMIZED if largest > LARGE_SOURCE else OPTIMIZE
-            if command[0] == "make" and runtime.is_dir():
-                # Every testbench is built with the same options, so the simulator's own run-time
-                # objects are compiled once and copied in.
-                for path in runtime.iterdir():
-                    shutil.copy(path, objects / path.name)
+class Builder:
+    """Verilates and compiles each testbench once. The simulator's own run-time objects are the
+    same for every testbench, so they are compiled once and copied into the later builds."""
+
+    def __init__(self, work, jobs):
+        self.work = work
+        self.jobs = jobs
+        self.runtime = work / "build" / "runtime"
+        self.runtime_lock = threading.Lock()
+        shutil.rmtree(self.runtime, ignore_errors=True)
+
+    def verilate(self, directory):
+        target = self.work / "build" / slug(directory)
+        objects = target / "obj"
+        shutil.rmtree(objects, ignore_errors=True)
+        target.mkdir(parents=True, exist_ok=True)
+        files = target / "files.f"
+        files.write_text("\n".join(flatten(directory / "files.f", [])) + "\n")
+        command = ["verilator", *VERILATOR_OPTIONS, str(CONFIG), "-f", str(files),
+                   "-Mdir", str(objects)]
+        with open(target / "build.log", "w") as log:
             log.write("$ " + " ".join(command) + "\n")
             log.flush()
-            if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode:
-                return None, f"build failed (see {target / 'build.log'})"
-    binary = objects / "Vtb"
-    if not binary.exists():
-        return None, f"build failed (see {target / 'build.log'})"
-    if not runtime.is_dir():
-        runtime.mkdir()
-        for path in objects.iterdir():
-            if RUNTIME.match(path.name):
-                shutil.copy(path, runtime / path.name)
-    return binary, f"built in {time.monotonic() - start:.0f} s"
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=BUILD_TIMEOUT).returncode
+        size = sum(path.stat().st_size for path in objects.glob("*.cpp")) if not status else 0
+        return status == 0, size
+
+    def compile(self, directory, jobs):
+        objects = self.work / "build" / slug(directory) / "obj"
+        target = objects.parent
+        command = ["make", "-s", "-C", str(objects), "-f", "Vtb.mk", f"-j{jobs}",
+                   "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+        if shutil.which("ccache"):
+            command.append("OBJCACHE=ccache")
+        with self.runtime_lock:
+            if self.runtime.is_dir():
+                for path in self.runtime.iterdir():
+                    shutil.copy(path, objects / path.name)
+        with open(target / "build.log", "a") as log:
+            log.write("$ " + " ".join(command) + "\n")
+            log.flush()
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=BUILD_TIMEOUT).returncode
+        binary = objects / "Vtb"
+        if status or not binary.exists():
+            return None
+        with self.runtime_lock:
+            if not self.runtime.is_dir():
+                self.runtime.mkdir()
+                for path in objects.iterdir():
+                    if RUNTIME.match(path.name):
+                        shutil.copy(path, self.runtime / path.name)
+        return binary
 
 
 def run_test(test, binary, work):
     reason = run_seeds(test, binary, work)
     if reason:
-        for path in (work / "data").glob(f"{test.name}.*"):
-            path.unlink()
+        for folder in ("data", "goals"):
+            for path in (work / folder).glob(f"{test.name}.*"):
+                path.unlink()
     return reason
+
+
+def scenario_of(test):
+    for arg in test.plusargs:
+        if arg.startswith("+scenario="):
+            return arg[len("+scenario="):]
+    return None
 
 
 def run_seeds(test, binary, work):
     timeout = test.timeout * TIMEOUT_SCALE
     log_path = work / "logs" / f"{test.name}.log"
     data = work / "data"
-    test_dir = work / "run" / test.name
+    test_dir = (work / "run" / test.name).resolve()
     test_dir.mkdir(parents=True, exist_ok=True)
     script = test.directory / "run.sh"
     with open(log_path, "w") as log:
@@ -125,6 +158,7 @@ def run_seeds(test, binary, work):
             environment = dict(os.environ)
             environment.update(files=str(test.directory / "files.f"), seed=str(seed),
                                plusargs=" ".join(plusargs))
+            # Every flop and memory of the whole testbench starts from a random value of the seed.
             command = " ".join([str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                                 f"+verilator+coverage+file+{partial}", *plusargs])
             returncode, text, timed_out = run_tests.run_command(
@@ -133,16 +167,36 @@ def run_seeds(test, binary, work):
                                             test.kind == "sim")
             if reason is None and "%Error" in text:
                 reason = "%Error in log"
+            if reason is None and not partial.exists():
+                reason = "no coverage data written"
             if reason is None and test.kind == "model":
                 returncode, text, timed_out = run_tests.run_command(
                     f"bash {script} {test_dir} {seed}", environment, log, timeout)[:3]
                 reason = run_tests.check_output(text, returncode, timed_out, timeout, True)
                 if reason:
                     reason = "model: " + reason
+                else:
+                    found = COVER_LINE.findall(text)
+                    if len(found) != 1:
+                        reason = "model: no single cover line"
+                    else:
+                        counts = {}
+                        for item in filter(None, found[0].split(", ")):
+                            name, _, value = item.partition("=")
+                            counts[name] = int(value)
+                        goals = work / "goals" / f"{test.name}.{seed}.json"
+                        goals.write_text(json.dumps({"test": test.name,
+                                                     "scenario": scenario_of(test),
+                                                     "cover": counts}))
             if reason:
                 return f"seed {seed}: {reason}"
             partial.rename(dat)
     return None
+
+
+def cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def main():
@@ -161,50 +215,93 @@ def main():
         if name not in tests:
             sys.exit(f"test {name} is not registered in {TESTS}")
     selected = [tests[name] for name in (options.names or tests)]
-    selected = [test for test in selected if test.kind in ("sim", "model")]
+    selected = [test for test in selected if test.kind in ("sim", "model") and
+                (test.seeds or options.names)]
     failed = []
 
     if not options.report_only:
-        for folder in ("logs", "data"):
+        for folder in ("logs", "data", "goals"):
             (work / folder).mkdir(parents=True, exist_ok=True)
         # A full run starts from no data, so a test that left the list leaves no data behind.
-        stale = (work / "data").glob("*") if not options.names else [
-            path for test in selected for path in (work / "data").glob(f"{test.name}.*")]
-        for path in list(stale):
-            path.unlink()
-        shutil.rmtree(work / "build" / "runtime", ignore_errors=True)
+        for folder in ("data", "goals"):
+            stale = (work / folder).glob("*") if not options.names else [
+                path for test in selected for path in (work / folder).glob(f"{test.name}.*")]
+            for path in list(stale):
+                path.unlink()
         problems = [test for test in selected if test.problem]
         for test in problems:
             failed.append(test.name)
             print(f"FAIL {test.name} ({test.problem})", flush=True)
         selected = [test for test in selected if not test.problem]
+        for test in selected:
+            if not test.seeds:
+                test.seeds = test.long_seeds
 
-        # BUILDS
-        directories = sorted({test.directory for test in selected})
-        binaries = {}
-        for directory in directories:
-            binary, note = build(directory, work, options.jobs)
-            binaries[directory] = binary
-            print(f"{'BUILD' if binary else 'FAIL'} {directory}: {note}", flush=True)
-
-        # RUNS
+        # VERILATION
+        # All testbenches are verilated first, so that the large ones are known and built first.
+        directories = sorted({test.directory for test in selected}, key=str)
+        builder = Builder(work, options.jobs)
+        sizes = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            futures = {}
-            for test in selected:
-                binary = binaries[test.directory]
-                if binary is None:
-                    failed.append(test.name)
-                    print(f"FAIL {test.name} (testbench does not build)", flush=True)
-                    continue
-                futures[pool.submit(run_test, test, binary, work)] = test
-            for future in concurrent.futures.as_completed(futures):
-                test = futures[future]
-                reason = future.result()
+            for directory, (ok, size) in zip(directories,
+                                             pool.map(builder.verilate, directories)):
+                sizes[directory] = size if ok else None
+                if not ok:
+                    build_log = work / "build" / slug(directory) / "build.log"
+                    print(f"FAIL {directory}: verilation failed (see {build_log})", flush=True)
+        verilate_cpu = cpu_seconds()
+
+        # COMPILATION AND RUNS
+        # Each testbench's runs start as soon as it is compiled. Large builds take every job, one
+        # at a time, ahead of the small ones, which share the jobs among them.
+        by_directory = {}
+        for test in selected:
+            by_directory.setdefault(test.directory, []).append(test)
+        large = [d for d in directories if sizes[d] is not None and sizes[d] > LARGE_BUILD]
+        small = [d for d in directories if sizes[d] is not None and sizes[d] <= LARGE_BUILD]
+        large.sort(key=lambda d: -sizes[d])
+        print_lock = threading.Lock()
+
+        def report(name, reason):
+            with print_lock:
                 if reason:
-                    failed.append(test.name)
-                    print(f"FAIL {test.name} ({reason})", flush=True)
+                    failed.append(name)
+                    print(f"FAIL {name} ({reason})", flush=True)
                 else:
-                    print(f"PASS {test.name}", flush=True)
+                    print(f"PASS {name}", flush=True)
+
+        def timed_compile(directory, jobs):
+            began = time.monotonic()
+            return builder.compile(directory, jobs), time.monotonic() - began
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+            runs = []
+
+            def compiled(directory, binary, seconds):
+                with print_lock:
+                    note = f"compiled in {seconds:.0f} s" if binary else \
+                        f"compilation failed (see {work / 'build' / slug(directory) / 'build.log'})"
+                    print(f"{'BUILD' if binary else 'FAIL'} {directory}: {note}", flush=True)
+                for test in by_directory[directory]:
+                    if binary is None:
+                        report(test.name, "testbench does not build")
+                    else:
+                        runs.append((test, pool.submit(run_test, test, binary, work)))
+
+            for directory in large:
+                compiled(directory, *timed_compile(directory, options.jobs))
+            small_jobs = {directory: pool.submit(timed_compile, directory, 1)
+                          for directory in small}
+            for directory, future in small_jobs.items():
+                compiled(directory, *future.result())
+            for directory in directories:
+                if sizes[directory] is None:
+                    for test in by_directory[directory]:
+                        report(test.name, "testbench does not build")
+            for test, future in runs:
+                report(test.name, future.result())
+        print(f"verilation {verilate_cpu / 60:.1f} CPU minutes; builds and runs "
+              f"{(cpu_seconds() - verilate_cpu) / 60:.1f} CPU minutes", flush=True)
 
     # MERGE AND REPORT
     data = sorted(str(path) for path in (work / "data").glob("*.dat"))
@@ -216,7 +313,8 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(work / "annotated"), str(merged)],
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     report = subprocess.run([sys.executable, str(HERE / "report.py"), str(merged),
-                             str(EXCLUSIONS), "--out", str(work / "summary.txt")])
+                             str(EXCLUSIONS), "--goals", str(work / "goals"),
+                             "--plan", str(TEST_PLAN), "--out", str(work / "summary.txt")])
 
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"{len(data)} runs merged; {time.monotonic() - start:.0f} s wall, "
