@@ -456,24 +456,7 @@ module gctp_core_chk #(
     end
   end
 
-  // A proof keeps the L1As of the last RECENT events instead, bit k being event n-1-k, and checks
-  // dead-times below RECENT and windows up to RECENT.
-  localparam int RECENT = 8;
-
-  logic [RECENT-1:0] recent[PARTS];
-
-  function automatic logic [5:0] ones(input logic [RECENT-1:0] bits);
-    ones = '0;
-    for (int k = 0; k < RECENT; k++) ones = ones + {5'd0, bits[k]};
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int q = 0; q < PARTS; q++) recent[q] <= '0;
-    end else if (xend && decided_event) begin
-      for (int q = 0; q < PARTS; q++) recent[q] <= {recent[q][RECENT-2:0], res_l1a[q]};
-    end
-  end
+  logic [PARTS-1:0] barred;  // dead-time or a checked bucket forbids an L1A of the decided event
 
   generate
     for (genvar q = 0; q < PARTS; q++) begin : g_part
@@ -497,20 +480,10 @@ module gctp_core_chk #(
           !(xend && decided_event) || res_veto[q] == |src);
 
       // No L1A at event n when the last L1A was at m with n - D <= m < n.
-`ifdef GCTP_CORE_CHK_SYMBOLIC
-      wire [RECENT-1:0] recent_q = recent[q];
-      wire [RECENT-1:0] dead_span = (RECENT'(1) << deadtime[3:0]) - 1'b1;
-
-      a_p2_deadtime :
-      assert property (@(posedge clk) disable iff (checks_off)
-          !(xend && decided_event && res_l1a[q] && deadtime < RECENT) ||
-          (recent_q & dead_span) == '0);
-`else
       a_p2_deadtime :
       assert property (@(posedge clk) disable iff (checks_off)
           !(xend && local_event && res_l1a[q] && count != 6'd0) ||
           since_last > {1'b0, deadtime});
-`endif
 
       // SLAVE MODE
       // The upstream L1A and trigger type are taken whatever the local veto. Dead-time and buckets
@@ -539,8 +512,14 @@ module gctp_core_chk #(
       assert property (@(posedge clk) disable iff (checks_off)
           !(xend && decided_event) || src[GCTP_VETO_BUSY] == busy_expected);
 
+      logic [GCTP_BUCKETS-1:0] bucket_full;
+
+      assign barred[q] = local_event &&
+          ((count != 6'd0 && since_last <= {1'b0, deadtime}) || bucket_full != '0);
+
       for (genvar b = 0; b < GCTP_BUCKETS; b++) begin : g_bucket
-        wire [5:0] limit = limit_use[24*q+6*b+:6];
+        wire [5:0] limit_set = limit_use[24*q+6*b+:6];
+        wire [5:0] limit = (limit_set > 6'd32) ? 6'd32 : limit_set;  // 33 to 63 act as 32
         wire [15:0] window = window_use[64*q+16*b+:16];
         wire selected = bucket_mask_use[4*q+b];
         wire checked = selected && limit != 6'd0 && window != 16'd0 && limit <= BUCKET_HISTORY;
@@ -548,22 +527,13 @@ module gctp_core_chk #(
         wire full = checked && count >= limit && nth_age < {1'b0, window};
         wire unknown = selected && limit != 6'd0 && window != 16'd0 && limit > BUCKET_HISTORY;
 
-        // An L1A at event n with N earlier L1As inside n-W+1 to n-1 would put N+1 in W events.
-`ifdef GCTP_CORE_CHK_SYMBOLIC
-        wire [RECENT-1:0] window_span = (RECENT'(1) << (window[3:0] - 1'b1)) - 1'b1;
+        assign bucket_full[b] = full;
 
-        a_p2_bucket :
-        assert property (@(posedge clk) disable iff (checks_off)
-            !(xend && decided_event && res_l1a[q] && checked && window <= RECENT) ||
-            ones(
-            recent_q & window_span
-        ) < limit);
-`else
+        // An L1A at event n with N earlier L1As inside n-W+1 to n-1 would put N+1 in W events.
         a_p2_bucket :
         assert property (@(posedge clk) disable iff (checks_off)
             !(xend && local_event && res_l1a[q] && checked && count >= limit) ||
             nth_age >= {1'b0, window});
-`endif
       end
 
       if (STANDALONE != 0) begin : g_slave_bucket
@@ -745,6 +715,7 @@ module gctp_core_chk #(
 `endif
 
   logic [PARTS-1:0] l1a_hist[5];
+  logic [PARTS-1:0] barred_hist[5];
   logic [8*PARTS-1:0] ttype_hist[5];
   logic [PORT_MAP_W-1:0] map_copy;
   logic [PORT_MAP_W-1:0] map_hist[8];
@@ -761,7 +732,8 @@ module gctp_core_chk #(
       map_copy <= '0;
       sources_seen_reg <= 1'b0;
       for (int k = 0; k < 5; k++) begin
-        l1a_hist[k]   <= '0;
+        l1a_hist[k] <= '0;
+        barred_hist[k] <= '0;
         ttype_hist[k] <= '0;
       end
       for (int k = 0; k < 8; k++) map_hist[k] <= '0;
@@ -771,10 +743,12 @@ module gctp_core_chk #(
         map_copy <= map_now;
         map_hist[0] <= map_now;
         l1a_hist[0] <= res_l1a;
+        barred_hist[0] <= barred;
         ttype_hist[0] <= res_ttype;
         for (int k = 1; k < 8; k++) map_hist[k] <= map_hist[k-1];
         for (int k = 1; k < 5; k++) begin
-          l1a_hist[k]   <= l1a_hist[k-1];
+          l1a_hist[k] <= l1a_hist[k-1];
+          barred_hist[k] <= barred_hist[k-1];
           ttype_hist[k] <= ttype_hist[k-1];
         end
       end
@@ -797,6 +771,7 @@ module gctp_core_chk #(
   logic picked_reg;
   logic [3:0] picked_age_reg;  // crossings since the event
   logic [PARTS-1:0] picked_l1a_reg;
+  logic [PARTS-1:0] picked_barred_reg;
   logic [8*PARTS-1:0] picked_ttype_reg;
 
   always_ff @(posedge clk) begin
@@ -811,7 +786,8 @@ module gctp_core_chk #(
         picked_age_reg <= picked_age_reg + 4'd1;
       end
       if (picked_reg && picked_age_reg == 4'd3) begin
-        picked_l1a_reg   <= res_l1a;
+        picked_l1a_reg <= res_l1a;
+        picked_barred_reg <= barred;
         picked_ttype_reg <= res_ttype;
       end
     end
@@ -820,11 +796,13 @@ module gctp_core_chk #(
   wire word_check = xend && picked_reg && picked_age_reg == 4'd8;
   wire [PORT_MAP_W-1:0] word_map = map_active;
   wire [PARTS-1:0] word_l1a = picked_l1a_reg;
+  wire [PARTS-1:0] word_barred = picked_barred_reg;
   wire [8*PARTS-1:0] word_ttype = picked_ttype_reg;
 `else
   wire word_check = xend && valid_at[8];
   wire [PORT_MAP_W-1:0] word_map = map_hist[7];
   wire [PARTS-1:0] word_l1a = l1a_hist[4];
+  wire [PARTS-1:0] word_barred = barred_hist[4];
   wire [8*PARTS-1:0] word_ttype = ttype_hist[4];
 `endif
 
@@ -843,6 +821,11 @@ module gctp_core_chk #(
       a_p5_tw_ttype :
       assert property (@(posedge clk) disable iff (checks_off)
           !word_check || ((word[10:3] ^ ttype) & ttype_watch) == 8'd0);
+
+      // The L1A that leaves the core keeps the dead-time and buckets of its partition.
+      a_p2_word_rules :
+      assert property (@(posedge clk) disable iff (checks_off)
+          !(word_check && word[0] && in_build) || !word_barred[part]);
 
       a_p5_tw_no_event :
       assert property (@(posedge clk) disable iff (checks_off)

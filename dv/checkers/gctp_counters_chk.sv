@@ -165,7 +165,7 @@ module gctp_counters_chk #(
       assert (data[48*b+:48] == want[47:0])
       else
         $error(
-            "set %0d counter %0d writes %0d, reference %0d less front %0d",
+            "a_write_conserves: set %0d counter %0d writes %0d, reference %0d less front %0d",
             set,
             p,
             data[48*b+:48],

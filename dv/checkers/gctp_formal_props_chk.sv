@@ -56,6 +56,7 @@ module gctp_formal_props_chk #(
     input logic [1:0] cfg_ro_window,
     input logic [3:0] cfg_ro_enable,
     input logic [PARTS-1:0] cfg_readout_busy_en,
+    input logic slave_dec_active,
     input logic [127:0] m_axis_tdata,
     input logic m_axis_tvalid,
     input logic m_axis_tready,
@@ -252,23 +253,19 @@ module gctp_formal_props_chk #(
     if (!rst_n) begin
       tbp_parity_reg <= 1'b0;
       tap_parity_reg <= 1'b0;
-      for (int k = 0; k < SPEC_COUNTERS; k++) begin
-        ref_count[0][k] = 0;
-        ref_count[1][k] = 0;
-        closed_count[k] = 0;
-      end
+      // whole-array assignments, because per-element loops over the counters cost the
+      // simulator most of a top-level run even when their branch is not taken
+      ref_count[0] = '{default: 0};
+      ref_count[1] = '{default: 0};
+      closed_count = '{default: 0};
     end else begin
       if (tbp_valid && tbp_slot == 3'd0) tbp_parity_reg <= tbp_parity;
       if (tap_valid && tap_slot == 3'd0) tap_parity_reg <= tap_parity;
 
-      if (changeover) begin
-        for (int k = 0; k < SPEC_COUNTERS; k++) closed_count[k] = ref_count[!parity_hist[3]][k];
-      end
+      if (changeover) closed_count = ref_count[!parity_hist[3]];
 
       // a new block of parity p starts from zero, its older namesake being closed and drained
-      if (block_start) begin
-        for (int k = 0; k < SPEC_COUNTERS; k++) ref_count[blk_parity][k] = 0;
-      end
+      if (block_start) ref_count[blk_parity] = '{default: 0};
 
       if (tbp_valid) begin
         for (int l = 0; l < LANES; l++) begin
@@ -355,16 +352,26 @@ module gctp_formal_props_chk #(
 
   a_counters_closed :
   assert property (@(posedge clk) disable iff (checks_off) closed_ok)
-  else $error("closed counter read differs from the closed block's counts");
+  else $error("a_counters_closed: closed counter read differs from the closed block's counts");
 
   a_counters_open :
   assert property (@(posedge clk) disable iff (checks_off) open_ok)
-  else $error("open counter read above the counts of the block so far");
+  else $error("a_counters_open: open counter read above the counts of the block so far");
 
   // RECORDS
   // Every L1A of a partition with readout enabled is owed a record. One whose partition also
   // enables readout busy is guarded and must never be dropped; while nothing has been dropped,
-  // records leave in L1A order with their own partition and L1ID.
+  // records leave in L1A order with their own partition and L1ID. In slave mode the readout busy
+  // cannot stop an upstream L1A, so a record is guarded only when no decision of the last four
+  // crossings was taken in slave mode.
+  logic [4:0] slave_hist;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slave_hist <= '0;
+    else if (xend) slave_hist <= {slave_hist[3:0], slave_dec_active};
+  end
+
+  wire local_mode = !slave_dec_active && slave_hist == '0;
   typedef struct {
     logic [1:0]  part;
     logic [31:0] l1id;
@@ -409,7 +416,7 @@ module gctp_formal_props_chk #(
             owed_t entry;
             entry.part = 2'(p);
             entry.l1id = '0;
-            entry.guarded = busy_en_hist[3][p];
+            entry.guarded = busy_en_hist[3][p] && local_mode;
             if (!entry.guarded) all_guarded = 1'b0;
             owed.push_back(entry);
             fill_at[p] = owed.size() - 1;
@@ -439,15 +446,15 @@ module gctp_formal_props_chk #(
 
   a_records_guarded :
   assert property (@(posedge clk) disable iff (checks_off) !overflow_guarded)
-  else $error("record dropped from a crossing whose records are all guarded by readout busy");
+  else $error("a_records_guarded: record dropped from a crossing that readout busy guards");
 
   a_records_owed :
   assert property (@(posedge clk) disable iff (checks_off) header_owed)
-  else $error("record of partition %0d sent with none owed", m_axis_tdata[49:48]);
+  else $error("a_records_owed: record of partition %0d sent with none owed", m_axis_tdata[49:48]);
 
   a_records_order :
   assert property (@(posedge clk) disable iff (checks_off) header_ok)
-  else $error("record header %h is not the oldest owed record", m_axis_tdata[63:0]);
+  else $error("a_records_order: record header %h is not the oldest owed one", m_axis_tdata[63:0]);
 
 endmodule
 

@@ -1,3 +1,4 @@
++incdir+formal/common
 -f rtl/central.f
 -f rtl/common/sim/fakeram.f
 dv/checkers/gctp_core_chk.sv

@@ -38,9 +38,11 @@ module tb;
   logic [4:0] host_kind = '0;
   logic [7:0] host_index = '0;
   logic [31:0] host_data = '0;
+  logic [1:0] pick_l1a;
   event configured;
 
   always #5 clk = !clk;
+  always @(negedge clk) pick_l1a = 2'($urandom);
 
   gctp_core_formal #(
       .ALIGN_PLAIN(0)
@@ -78,20 +80,21 @@ module tb;
       .host_index(host_index),
       .host_data(host_data),
       .host_strb(4'hF),
-      .host_bready(1'b1)
+      .host_bready(1'b1),
+      .pick_l1a(pick_l1a)
   );
 
   // HOST WRITES
   task automatic write(input logic [4:0] kind, input logic [7:0] index, input logic [31:0] data);
     @(negedge clk);
-    while (u_env.busy_reg) @(negedge clk);
+    while (u_env.host_busy_reg) @(negedge clk);
     host_go = 1'b1;
     host_kind = kind;
     host_index = index;
     host_data = data;
     @(negedge clk);
     host_go = 1'b0;
-    while (u_env.busy_reg) @(negedge clk);
+    while (u_env.host_busy_reg) @(negedge clk);
     if (u_env.s_axil_bresp != 2'b00) $error("write kind %0d index %0d refused", kind, index);
   endtask
 

@@ -165,9 +165,14 @@ module gctp_counters_formal #(
   // Beat position of a stream with delay d in this cycle: slot and age of its event
   function automatic logic [4:0] beat(input logic [3:0] delay, input logic [3:0] ph);
     // bit 4 valid, bit 3 event c-2 (else c-1), bits 2:0 slot
-    if (ph >= delay && ph < delay + 4'd8) beat = {1'b1, 1'b0, 3'(ph - delay)};
-    else if (ph + 4'd10 >= delay && ph + 4'd10 < delay + 4'd8)
-      beat = {1'b1, 1'b1, 3'(ph + 4'd10 - delay)};
+    // widened, so that delays of 8 and 9 do not wrap
+    logic [4:0] now;
+    logic [4:0] start;
+    now   = 5'(ph);
+    start = 5'(delay);
+    if (now >= start && now < start + 5'd8) beat = {1'b1, 1'b0, 3'(now - start)};
+    else if (now + 5'd10 >= start && now + 5'd10 < start + 5'd8)
+      beat = {1'b1, 1'b1, 3'(now + 5'd10 - start)};
     else beat = 5'd0;
   endfunction
 
@@ -375,8 +380,8 @@ module gctp_counters_formal #(
 
   logic hit_reg;
   logic hit_parity_reg;
-  logic [1:0][15:0] ref_count;  // count of the latest block of each parity
-  logic [15:0] closed_count;  // count of the block in the closed set
+  logic [1:0][47:0] ref_count;  // count of the latest block of each parity
+  logic [47:0] closed_count;  // count of the block in the closed set
   wire changeover_edge = rst_n && phase == 4'd0 && valid_hist[3] && first_hist[3];
 
   always_ff @(posedge clk) begin
@@ -388,7 +393,7 @@ module gctp_counters_formal #(
     end else begin
       hit_reg <= hit;
       hit_parity_reg <= hit_parity;
-      if (hit_reg) ref_count[hit_parity_reg] <= ref_count[hit_parity_reg] + 16'd1;
+      if (hit_reg) ref_count[hit_parity_reg] <= ref_count[hit_parity_reg] + 48'd1;
       // a new block of parity p starts from zero at its first crossing
       if (xend && pending_on_reg && pending_reg == 2'd1) ref_count[!parity_reg] <= '0;
       // the closed set takes the block that just ended in local crossing n0+3
@@ -406,11 +411,10 @@ module gctp_counters_formal #(
   wire write0 = rst_n && dut.ram_en0 && dut.ram_we0 && dut.ram_addr0 == watch_row;
   wire write1 = rst_n && dut.ram_en1 && dut.ram_we1 && dut.ram_addr1 == watch_row;
 
-  a_write_set0 :
-  assert property (@(posedge clk) !write0 || word0 == 48'(ref_count[0]) - 48'(front0));
-
-  a_write_set1 :
-  assert property (@(posedge clk) !write1 || word1 == 48'(ref_count[1]) - 48'(front1));
+  a_write_conserves :
+  assert property (@(posedge clk)
+      (!write0 || word0 == ref_count[0] - 48'(front0)) &&
+      (!write1 || word1 == ref_count[1] - 48'(front1)));
 
   // A drain leaves nothing of the closed block in its front counter.
   wire closed_parity = !parity_hist[3];
@@ -458,37 +462,325 @@ module gctp_counters_formal #(
 
   wire [47:0] read_word = cnt_rd_data[48*watch_lane+:48];
   wire read_watch = rst_n && cnt_rd_ack && rd_group_reg == watch_group;
-  wire [15:0] open_count = ref_count[rd_open_parity];
+  wire [47:0] open_count = ref_count[rd_open_parity];
 
   // A complete closed set reads the whole count of the closed block, an incomplete one zero.
-  a_read_closed :
+  a_counters_closed :
   assert property (@(posedge clk)
-      !(read_watch && !rd_open_reg && rd_ready_all) || read_word == 48'(closed_count));
+      !(read_watch && !rd_open_reg && rd_ready_all) || read_word == closed_count);
 
-  a_read_closed_zero :
+  a_counters_closed_zero :
   assert property (@(posedge clk)
       !(read_watch && !rd_open_reg && rd_ready_none) || read_word == 48'd0);
 
   // The open set never reads more than its block has counted so far.
-  a_read_open :
+  a_counters_open :
   assert property (@(posedge clk)
-      !(read_watch && rd_open_reg && rd_open_same) || read_word <= 48'(open_count));
+      !(read_watch && rd_open_reg && rd_open_same) || read_word <= open_count);
+
+  // INVARIANTS
+  // These tie the front counter, the bank pipeline and the RAM word of the watched counter to the
+  // reference count of each set in every reachable state, so that the properties above hold by
+  // induction and not only to a depth. A block is assumed to count fewer than 2^47 events of one
+  // counter, which at one event per crossing is over forty days.
+  localparam logic [47:0] COUNT_LIMIT = 48'h8000_0000_0000;
+  localparam int WINDOW_COUNT = WINDOWS;
+
+  always_comb begin
+    assume (ref_count[0] < COUNT_LIMIT);
+    assume (ref_count[1] < COUNT_LIMIT);
+  end
+
+  // Harness history from the second cycle after reset, when the bank schedule is registered
+  logic settled_reg = 1'b0;
+  logic [4:0] age_reg;  // crossings since the block started, saturating
+  logic [1:0] valid_row_reg;  // the watched row of a set holds a count of its block
+
+  wire block_start = xend && pending_on_reg && pending_reg == 2'd1;
+
+  always_ff @(posedge clk) begin
+    settled_reg <= rst_n;
+    if (!rst_n) begin
+      age_reg <= 5'd0;
+      valid_row_reg <= 2'b00;
+    end else begin
+      if (block_start) age_reg <= 5'd0;
+      else if (xend && age_reg != 5'd31) age_reg <= age_reg + 5'd1;
+      if (write0) valid_row_reg[0] <= 1'b1;
+      if (write1) valid_row_reg[1] <= 1'b1;
+      if (block_start) valid_row_reg[!parity_reg] <= 1'b0;
+    end
+  end
+
+  // Watched row in its window and the phases of its add and write
+  wire [3:0] watch_window = watch_phys[7:4];
+  wire [1:0] watch_row_in = watch_phys[3:2];
+  wire [3:0] add_phase = (watch_row_in == 2'd3) ? 4'd8 : 4'd2 + 4'(watch_row_in);
+  wire stage_snap = phase >= 4'd2 && phase <= add_phase;
+  wire stage_sum = phase == add_phase + 4'd1;
+
+  // Pass progress: offsets from the pass start of the watched and the current window
+  wire [3:0] window_now = 4'(dut.window_reg);
+  wire [3:0] pass_start = 4'(dut.pass_start_reg);
+  wire [3:0] offset_watch = (watch_window >= pass_start) ? watch_window - pass_start :
+      watch_window + 4'(WINDOW_COUNT) - pass_start;
+  wire [3:0] offset_now = (window_now >= pass_start) ? window_now - pass_start :
+      window_now + 4'(WINDOW_COUNT) - pass_start;
+  wire pass_written = dut.running_reg &&
+      (offset_watch < offset_now || (offset_watch == offset_now && phase >= add_phase + 4'd2));
+  wire pass_flushed = dut.running_reg &&
+      (offset_watch < offset_now || (offset_watch == offset_now && phase >= 4'd2));
+
+  // Crossings since the watched window was last flushed in a set that is swept
+  wire [3:0] since_flush_raw = (window_now >= watch_window) ? window_now - watch_window :
+      window_now + 4'(WINDOW_COUNT) - watch_window;
+  wire [3:0] since_flush = (since_flush_raw == 4'd0 && phase <= 4'd1) ? 4'(WINDOW_COUNT) :
+      since_flush_raw;
+
+  // Phase whose closing edge adds a hit to the front counter, one per crossing
+  logic [4:0] inc_sum;
+  logic [3:0] inc_phase;
+
+  always_comb begin
+    case (watch_kind)
+      3'd0: inc_sum = 5'(tbp_delay) + 5'(item_slot[2:0]) + 5'd1;
+      3'd1: inc_sum = 5'(tap_delay) + 5'(item_slot[2:0]) + 5'd1;
+      3'd2: inc_sum = 5'(item_slot[2:0]) + 5'd2;
+      default: inc_sum = 5'd3;
+    endcase
+    inc_phase = (inc_sum >= 5'd10) ? 4'(inc_sum - 5'd10) : 4'(inc_sum);
+  end
+
+  wire [7:0] inc_passed = (phase > inc_phase) ? 8'd1 : 8'd0;
+
+  // Per-set views of the watched counter
+  logic [1:0][7:0] front_w;
+  logic [1:0][7:0] snap_w;
+  logic [1:0][47:0] word_w;
+  logic [1:0][47:0] read_w;
+  logic [1:0][39:0] read_inc_w;
+  logic [1:0][47:0] sum_w;
+  logic [1:0][47:0] rdata_w;
+  logic [3:0][47:0] word_bank0;
+  logic [3:0][47:0] word_bank1;
+  logic [3:0][47:0] read_bank0;
+  logic [3:0][47:0] read_bank1;
+  logic [3:0][39:0] read_inc_bank0;
+  logic [3:0][39:0] read_inc_bank1;
+  logic [3:0][47:0] sum_bank0;
+  logic [3:0][47:0] sum_bank1;
+  logic [3:0][47:0] rdata_bank0;
+  logic [3:0][47:0] rdata_bank1;
+
+  generate
+    for (genvar b = 0; b < 4; b++) begin : g_bank_view
+      assign word_bank0[b] = dut.u_set0.g_bank[b].u_ram.word_reg;
+      assign word_bank1[b] = dut.u_set1.g_bank[b].u_ram.word_reg;
+      assign read_bank0[b] = dut.u_set0.g_bank[b].read_reg;
+      assign read_bank1[b] = dut.u_set1.g_bank[b].read_reg;
+      assign read_inc_bank0[b] = dut.u_set0.g_bank[b].read_high_inc_reg;
+      assign read_inc_bank1[b] = dut.u_set1.g_bank[b].read_high_inc_reg;
+      assign sum_bank0[b] = dut.u_set0.g_bank[b].sum_reg;
+      assign sum_bank1[b] = dut.u_set1.g_bank[b].sum_reg;
+      assign rdata_bank0[b] = dut.u_set0.g_bank[b].u_ram.rdata_reg;
+      assign rdata_bank1[b] = dut.u_set1.g_bank[b].u_ram.rdata_reg;
+    end
+  endgenerate
+
+  always_comb begin
+    front_w[0] = front0;
+    front_w[1] = front1;
+    snap_w[0] = dut.u_set0.snap_reg[8*watch_phys[3:0]+:8];
+    snap_w[1] = dut.u_set1.snap_reg[8*watch_phys[3:0]+:8];
+    word_w[0] = word_bank0[watch_bank];
+    word_w[1] = word_bank1[watch_bank];
+    read_w[0] = read_bank0[watch_bank];
+    read_w[1] = read_bank1[watch_bank];
+    read_inc_w[0] = read_inc_bank0[watch_bank];
+    read_inc_w[1] = read_inc_bank1[watch_bank];
+    sum_w[0] = sum_bank0[watch_bank];
+    sum_w[1] = sum_bank1[watch_bank];
+    rdata_w[0] = rdata_bank0[watch_bank];
+    rdata_w[1] = rdata_bank1[watch_bank];
+  end
+
+  wire [1:0] sweep = {dut.sweep_set1, dut.sweep_set0};
+  wire [1:0] first = {dut.first_set1, dut.first_set0};
+  wire open_now = dut.res_parity_reg;
+  wire closed_now = !dut.res_parity_reg;
+  wire [1:0] here = sweep & {2{window_now == watch_window}};
+  wire any_first_recent = first_reg || first_hist[1] || first_hist[2];
+
+  // HARNESS HISTORY
+  always_comb begin
+    if (rst_n) begin
+      assert (phase <= 4'd9);
+      assert (parity_reg == (parity_hist[1] ^ first_reg));
+      assert (parity_hist[1] == (parity_hist[2] ^ first_hist[1]));
+      assert (parity_hist[2] == (parity_hist[3] ^ first_hist[2]));
+      assert (parity_hist[3] == (parity_hist[4] ^ first_hist[3]));
+      assert ((5'({first_reg, first_hist}) & (5'({first_reg, first_hist}) - 5'd1)) == 5'd0);
+      assert (!first_reg || valid_hist[1]);
+      assert (!first_hist[1] || valid_hist[2]);
+      assert (!first_hist[2] || valid_hist[3]);
+      assert (!first_hist[3] || valid_hist[4]);
+      assert (valid_hist[1] == (locked_reg && !lock_crossing_reg));
+      assert (!valid_hist[2] || valid_hist[1]);
+      assert (!valid_hist[3] || valid_hist[2]);
+      assert (!valid_hist[4] || valid_hist[3]);
+      assert (!lock_crossing_reg || locked_reg);
+      assert (!pending_on_reg || (pending_reg != 2'd0 && !any_first_recent && !first_hist[3]));
+      assert (pending_on_reg || pending_reg == 2'd0);
+      assert (!pending_on_reg || (locked_reg && (pending_reg == 2'd3 || valid_hist[1])));
+      assert (!pending_on_reg || !first_hist[3] || !valid_hist[4]);
+      assert (!first_reg || age_reg == 5'd0);
+      assert (!first_hist[1] || age_reg == 5'd1);
+      assert (!first_hist[2] || age_reg == 5'd2);
+      assert (!first_hist[3] || age_reg == 5'd3);
+    end
+  end
+
+  // ENGINE CONTROL
+  always_comb begin
+    if (rst_n) begin
+      assert (dut.window_reg < WINDOWS);
+      assert (dut.pass_start_reg < WINDOWS);
+      assert (dut.window_hot_reg == WINDOWS'(1) << dut.window_reg);
+      assert (dut.pass_on_reg ? (dut.pass_left_reg != 0 && dut.pass_left_reg <= WINDOWS) :
+                                dut.pass_left_reg == 0);
+      assert (!dut.drain_reg || (dut.pass_on_reg && !dut.closed_ready_reg));
+      assert (dut.res_parity_reg == parity_hist[3]);
+      assert (dut.res_valid_reg == valid_hist[3]);
+      assert (dut.tbp_event_parity_reg == (phase > tbp_delay ? parity_hist[1] : parity_hist[2]));
+      assert (dut.tap_event_parity_reg == (phase > tap_delay ? parity_hist[1] : parity_hist[2]));
+      if (!dut.running_reg) begin
+        assert (phase == 4'd0 || settled_reg);
+        assert (dut.window_reg == 0 && dut.pass_start_reg == 0 && dut.pass_on_reg &&
+                dut.pass_left_reg == WINDOWS);
+        assert (!dut.drain_reg && !dut.closed_ready_reg && !locked_reg && age_reg == 5'd0);
+        assert (parity_reg == 1'b0 && parity_hist == '0 && valid_hist == '0 && first_hist == '0);
+        assert (!pending_on_reg && !first_reg);
+      end
+      if (dut.running_reg) begin
+        assert (settled_reg);
+        assert (!dut.pass_on_reg || offset_now == 4'(WINDOW_COUNT) - 4'(dut.pass_left_reg));
+        assert (!dut.pass_on_reg || (8'(dut.pass_left_reg) + 8'(age_reg) <= 8'd12));
+      end
+      // a boundary waits for the end of the drain and of the first pass
+      assert (!pending_on_reg || (!dut.drain_reg && !dut.pass_on_reg && parity_reg == open_now));
+      assert ((parity_reg != open_now) == any_first_recent);
+      assert (!any_first_recent || (!dut.drain_reg && !dut.pass_on_reg));
+      assert (!(first_hist[3] && phase == 4'd0) || (dut.drain_reg && dut.pass_left_reg == WINDOWS));
+      // no count of the closing block reaches the engine once it has changed over
+      assert (!(dut.drain_reg && hit_reg) || hit_parity_reg == open_now);
+    end
+    if (settled_reg) begin
+      assert (dut.sweep_read == (phase == 4'd0 || phase == 4'd1 || phase == 4'd2 || phase == 4'd6));
+      assert (dut.sweep_write == (phase == 4'd3 || phase == 4'd4 || phase == 4'd5 || phase == 4'd9));
+      assert (dut.rmw_capture == (phase == 4'd1 || phase == 4'd2 || phase == 4'd3 || phase == 4'd7));
+      assert (dut.rmw_add == (phase == 4'd2 || phase == 4'd3 || phase == 4'd4 || phase == 4'd8));
+      assert (dut.snap_phase == (phase == 4'd1));
+      assert (dut.read_phase == (phase == 4'd7 || phase == 4'd8));
+      assert (dut.sweep_row == ((phase == 4'd1 || phase == 4'd4) ? 2'd1 :
+                                (phase == 4'd2 || phase == 4'd5) ? 2'd2 :
+                                (phase == 4'd6 || phase == 4'd9) ? 2'd3 : 2'd0));
+      assert (dut.add_row == (phase == 4'd3 ? 2'd1 : phase == 4'd4 ? 2'd2 : phase == 4'd8 ? 2'd3 :
+                              2'd0));
+      assert (dut.inc[watch_phys] == hit_reg);
+      assert (!hit_reg || dut.inc_parity[watch_phys] == hit_parity_reg);
+      assert (!hit_reg || phase == inc_phase);
+    end
+  end
+
+  // WATCHED COUNTER IN EACH SET
+  generate
+    for (genvar s = 0; s < 2; s++) begin : g_set_inv
+      wire is_open = open_now == 1'(s);
+      wire valid = valid_row_reg[s];
+      wire [47:0] base = valid ? word_w[s] : 48'd0;
+      wire in_snap = here[s] && stage_snap;
+      wire in_sum = here[s] && stage_sum;
+      wire [47:0] held = in_sum ? sum_w[s] : base + (in_snap ? 48'(snap_w[s]) : 48'd0);
+      wire [48:0] front_side = 49'(front_w[s]) + (in_snap ? 49'(snap_w[s]) : 49'd0);
+
+      always_comb begin
+        if (rst_n) begin
+          assert (ref_count[s] == held + 48'(front_w[s]));
+          assert (front_side <= 49'(ref_count[s]));
+          if (in_sum) assert (sum_w[s] == base + 48'(snap_w[s]));
+          if (here[s] && phase == add_phase) begin
+            assert (first[s] == !valid);
+            assert (!valid || read_w[s] == word_w[s]);
+            assert (read_inc_w[s] == read_w[s][47:8] + 40'd1);
+          end
+          if (here[s] && phase == add_phase - 4'd1 && valid) assert (rdata_w[s] == word_w[s]);
+
+          // which sets hold a valid row
+          if (dut.running_reg && is_open) assert (valid == (!dut.pass_on_reg || pass_written));
+          if (dut.running_reg && !is_open)
+            assert (valid == ((dut.drain_reg || dut.closed_ready_reg) && parity_reg != 1'(s)));
+          if (!dut.running_reg) assert (!valid);
+
+          // front counter bounds
+          if ((valid || pass_flushed) && sweep[s]) assert (front_w[s] <= 8'(since_flush) + inc_passed);
+          if (valid && !sweep[s]) assert (front_w[s] == 8'd0);
+          if (!valid && parity_reg == 1'(s)) assert (front_w[s] <= 8'(age_reg) + inc_passed);
+          if (!valid && parity_reg != 1'(s))
+            assert (front_w[s] == 8'd0 && ref_count[s] == 48'd0 && !sweep[s]);
+          if (dut.drain_reg && !is_open && pass_flushed) assert (front_w[s] == 8'd0);
+
+          // the closed set
+          if (!is_open && (dut.drain_reg || dut.closed_ready_reg) && !changeover_edge &&
+              parity_reg != 1'(s))
+            assert (ref_count[s] == closed_count);
+          if (!is_open && dut.closed_ready_reg) assert (word_w[s] == closed_count);
+        end
+      end
+    end
+  endgenerate
+
+  // SOFTWARE READ IN FLIGHT
+  wire read_watched = rd_seen_reg && rd_group_reg == watch_group;
+  wire [47:0] resp_word = dut.resp_set_reg ? rdata_w[1] : rdata_w[0];
+
+  always_comb begin
+    if (rst_n) begin
+      assert (rd_seen_reg == dut.rd_busy_reg);
+      assert (!rd_seen_reg || (rd_valid_reg && dut.rd_open_reg == rd_open_reg));
+      assert (dut.rd_busy_reg == (dut.rd_wait_reg || dut.resp_reg || dut.ack_reg));
+      assert (!(dut.rd_wait_reg && dut.resp_reg) && !(dut.rd_wait_reg && dut.ack_reg) &&
+              !(dut.resp_reg && dut.ack_reg));
+      if (read_watched) assert (dut.rd_row_reg == watch_row && dut.rd_mask_reg[watch_lane]);
+      if (read_watched && !rd_open_reg && rd_ready_all && dut.resp_reg) begin
+        assert (!dut.resp_zero_reg && dut.resp_set_reg == closed_now);
+        assert (dut.resp_mask_reg[watch_lane] && resp_word == closed_count);
+      end
+      if (read_watched && rd_open_reg && rd_open_same && dut.resp_reg && !dut.resp_zero_reg) begin
+        assert (dut.resp_set_reg == open_now && valid_row_reg[open_now]);
+        assert (resp_word <= ref_count[open_now]);
+      end
+    end
+  end
 
   // REACHABILITY
-  // A closed read of a non-zero count, then the next boundary.
+  // A closed read of a non-zero count, then the next boundary and an L1A on its first crossing.
   logic closed_read_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) closed_read_seen <= 1'b0;
-    else if (read_watch && !rd_open_reg && rd_ready_all && closed_count != 16'd0)
+    else if (read_watch && !rd_open_reg && rd_ready_all && closed_count != 48'd0)
       closed_read_seen <= 1'b1;
   end
 
   c_closed_read :
   cover property (@(posedge clk)
-      read_watch && !rd_open_reg && rd_ready_all && closed_count != 16'd0);
+      read_watch && !rd_open_reg && rd_ready_all && closed_count != 48'd0);
 
   c_next_boundary :
   cover property (@(posedge clk) closed_read_seen && xend && pending_on_reg && pending_reg == 2'd1);
+
+  c_boundary_l1a :
+  cover property (@(posedge clk)
+      rst_n && closed_read_seen && phase == 4'd2 && res_valid && first_hist[3] && res_l1a != '0);
 
 endmodule

@@ -49,3 +49,4 @@ opt_clean
 [files]
 rtl
 formal/isolation/gctp_isolation_formal.sv
+formal/common/gctp_core_env.svh

@@ -279,26 +279,35 @@ module gctp_veto_formal (
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // TAV implies TAP
-      if (tav_valid && crossing >= 8'd3) assert ((tav_bits & ~tap_seen[tav_event][tav_slot]) == '0);
-      if (tav_valid && crossing < 8'd3) assert (tav_bits == '0);
+      if (tav_valid && crossing >= 8'd3)
+        a_p1_tav_implies_tap : assert ((tav_bits & ~tap_seen[tav_event][tav_slot]) == '0);
+      if (tav_valid && crossing < 8'd3) a_p1_tav_first : assert (tav_bits == '0);
+    end
+  end
 
-      for (int q = 0; q < PARTS; q++) begin
-        // L1A only with a TAP and without a veto
-        if (res_l1a[q]) assert (res_tap_or[q] && !res_veto[q]);
-        assert (res_veto[q] == |res_veto_src[SRCS*q+:SRCS]);
+  generate
+    for (genvar q = 0; q < PARTS; q++) begin : g_part
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          // L1A only with a TAP and without a veto
+          if (res_l1a[q]) a_p2_l1a_rule : assert (res_tap_or[q] && !res_veto[q]);
+          a_p2_veto_is_or : assert (res_veto[q] == |res_veto_src[SRCS*q+:SRCS]);
 
-        if (result) begin
-          // no L1A inside the simple dead-time
-          if (res_l1a[q]) assert (since[q] > act_deadtime[q]);
-          // no L1A beyond a selected bucket's limit, and the bucket source exact
-          if (res_l1a[q]) assert ((full[q] & act_bucket_mask[q]) == 4'd0);
-          assert (res_veto_src[SRCS*q+3] == |(full[q] & act_bucket_mask[q]));
-          // a busy masked out never vetoes
-          assert (res_veto_src[SRCS*q+0] == |(busy_sample & act_busy_mask[q]));
+          if (result) begin
+            // no L1A inside the simple dead-time
+            if (res_l1a[q]) a_p2_deadtime : assert (since[q] > act_deadtime[q]);
+            // no L1A beyond a selected bucket's limit, and the bucket source exact
+            if (res_l1a[q]) a_p2_bucket : assert ((full[q] & act_bucket_mask[q]) == 4'd0);
+            a_p2_bucket_source :
+            assert (res_veto_src[SRCS*q+3] == |(full[q] & act_bucket_mask[q]));
+            // a busy masked out never vetoes
+            a_p3_busy_masked :
+            assert (res_veto_src[SRCS*q+0] == |(busy_sample & act_busy_mask[q]));
+          end
         end
       end
     end
-  end
+  endgenerate
 
   // REACHABILITY
   always_ff @(posedge clk) begin

@@ -1,9 +1,12 @@
 [tasks]
 prove
-cover
+cover: default
 
 # The proof is bounded at 120 cycles from reset, twelve crossings with results for the first nine
-# events, which is longer than the dead-times and bucket windows the harness allows.
+# events, which is longer than the dead-times and bucket windows the harness allows. The core job
+# proves the same rules unbounded inside the core, so the bounded proof does not run by default.
+# The cover task reaches an L1A in both partitions, an L1A just past a dead-time of one, the
+# dead-time and bucket vetoes, a masked-out busy and a TAV.
 [options]
 prove: mode bmc
 prove: depth 120
