@@ -28,7 +28,12 @@ module gctp_readout_chk #(
     input logic ev_readout_overflow,
     input logic [4:0] queued,
     input logic [6:0] used_slots,
-    input logic alloc_ok
+    input logic alloc_ok,
+    input logic push_accept,
+    input logic [39:0] push_slots,
+    input logic record_done,
+    input logic [4:0] head_tag,
+    input logic [39:0] head_slots
 );
 
   localparam int RECORDS = 16;
@@ -36,6 +41,7 @@ module gctp_readout_chk #(
   localparam int BEATS_PER_CROSSING = 27;
 
   wire beat = m_axis_tvalid && m_axis_tready;
+  wire last_beat = beat && m_axis_tlast;
   wire crossing_end = phase_locked && phase == 4'd9;
 
   // STREAM TIMING
@@ -107,6 +113,20 @@ module gctp_readout_chk #(
     end
   end
 
+  // The store registers the oldest record's tag and slots two cycles ahead of its last beat.
+  a_last_beats_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) last_beat |=> !last_beat);
+
+  a_head_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) record_done |-> $past(
+      head_slots, 1
+  ) == head_slots && $past(
+      head_slots, 2
+  ) == head_slots && $past(
+      head_tag, 1
+  ) == head_tag && $past(
+      head_tag, 2
+  ) == head_tag);
   a_header_window :
   assert property (@(posedge clk) disable iff (!rst_n) beat && beat_count == 0 |-> header_window <= 2);
   a_tlast_once :
@@ -120,8 +140,32 @@ module gctp_readout_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) used_slots <= QUEUE_SLOTS);
   a_slots_empty :
   assert property (@(posedge clk) disable iff (!rst_n) queued == 0 |-> used_slots == 0);
+
+  // A record holds at most five crossings, so the slots never limit the queue and the store
+  // always has a free slot for the next crossing.
+  a_slots_per_record :
+  assert property (@(posedge clk) disable iff (!rst_n) used_slots <= 5 * queued);
   a_store_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) crossing_end |-> alloc_ok);
+
+  // A record queued and the oldest record leaving in the same cycle never share a crossing, so
+  // the slots a push newly takes and those a last beat frees can be counted in either order.
+  function automatic logic share_slot(input logic [39:0] first, input logic [39:0] second);
+    share_slot = 1'b0;
+    for (int a = 0; a < 5; a++) begin
+      for (int b = 0; b < 5; b++) begin
+        if (first[8*a+7] && second[8*b+7] && first[8*a+:7] == second[8*b+:7]) share_slot = 1'b1;
+      end
+    end
+  endfunction
+
+  a_push_pop_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) push_accept && record_done |-> !share_slot(
+      push_slots, head_slots
+  ));
+
+  c_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) push_accept && record_done);
 
   // BUSY HELD FOR THE DECISION
   a_busy_phase :
@@ -148,9 +192,11 @@ module gctp_readout_chk #(
 `ifndef FORMAL
   // NO RECORD LOST OR DUPLICATED
   // Every L1A of a partition whose readout is enabled for its block is expected once, in L1A
-  // order and partition order, unless its push was answered by an overflow.
+  // order and partition order, unless the queue held 16 records at its push. The same queue
+  // gives the queued records, the used slots and the readout busy.
   typedef struct {
     int unsigned number;
+    int crossing;  // local crossings since reset, for the slots of the window
     int unsigned bcid;
     int unsigned part;
     int unsigned window;
@@ -171,6 +217,14 @@ module gctp_readout_chk #(
   bit push_pending;
   int unsigned push_number;
   int unsigned records_seen;
+  int crossing_now;
+  expected_t sending;
+  bit sending_valid;
+  bit drop_pending;
+  int unsigned model_queued;
+  int unsigned model_used;
+  bit busy_expected;
+  bit busy_known;
 
   function automatic logic [1:0] effective(logic [1:0] window);
     return (window == 2'd3) ? 2'd2 : window;
@@ -181,10 +235,31 @@ module gctp_readout_chk #(
     return -1;
   endfunction
 
+  // Crossings before the phase lock have no slot.
+  function automatic void hold(ref bit held[int], input expected_t e);
+    int first = e.crossing - int'(e.window);
+    int last = e.crossing + int'(e.window);
+    for (int x = first; x <= last; x++) if (x >= 0) held[x] = 1'b1;
+  endfunction
+
+  function automatic int unsigned distinct_crossings();
+    bit held[int];
+    foreach (expected[i]) if (!expected[i].dropped) hold(held, expected[i]);
+    if (sending_valid) hold(held, sending);
+    return held.num();
+  endfunction
+
   always @(posedge clk) begin
     int i;
+    int unsigned count_now;
     if (!rst_n) begin
       expected.delete();
+      crossing_now = 0;
+      sending_valid = 1'b0;
+      drop_pending = 1'b0;
+      model_queued = 0;
+      model_used = 0;
+      busy_known = 1'b0;
       act_window = 2'd0;
       act_enable = 4'd0;
       for (int k = 0; k < 4; k++) begin
@@ -195,32 +270,62 @@ module gctp_readout_chk #(
       for (int p = 0; p < PARTS; p++) fill_pending[p] = 1'b0;
       push_pending = 1'b0;
     end else begin
-      // an overflow answers the push of the cycle before
-      if (ev_readout_overflow) begin
-        i = push_pending ? find(push_number) : -1;
-        if (i < 0) $error("readout overflow with no record pushed");
-        else expected[i].dropped = 1'b1;
+      // occupancy as it stands in this cycle
+      if (queued != model_queued[4:0] || used_slots != model_used[6:0]) begin
+        $error("readout occupancy %0d records %0d slots, expected %0d records %0d slots", queued,
+               used_slots, model_queued, model_used);
       end
+      if (phase_locked && phase == 4'd9 && busy_known && readout_busy != busy_expected) begin
+        $error("readout busy %0b, expected %0b with %0d records queued at phase 8", readout_busy,
+               busy_expected, model_queued);
+      end
+      if (phase_locked && phase == 4'd8) begin
+        busy_expected = RECORDS - model_queued < PARTS;
+        busy_known = 1'b1;
+      end
+
+      // the overflow answers the push of the cycle before
+      if (ev_readout_overflow != drop_pending) begin
+        $error("readout overflow %0b, expected %0b", ev_readout_overflow, drop_pending);
+      end
+      if (ev_readout_overflow && !push_pending) $error("readout overflow with no record pushed");
+      drop_pending = 1'b0;
       push_pending = 1'b0;
+      count_now = model_queued;
 
       // header beat
       if (beat && beat_count == 0) begin
         while (expected.size() > 0 && expected[0].dropped) void'(expected.pop_front());
-        if (expected.size() == 0) begin
-          $error("record of partition %0d L1ID %h sent with none expected", m_axis_tdata[49:48],
-                 m_axis_tdata[31:0]);
-        end else begin
+        a_records_owed :
+        assert (expected.size() != 0)
+        else
+          $error(
+              "a_records_owed: record of partition %0d L1ID %h sent with none expected",
+              m_axis_tdata[49:48],
+              m_axis_tdata[31:0]
+          );
+        if (expected.size() != 0) begin
           expected_t e;
           e = expected.pop_front();
-          if (m_axis_tdata[49:48] != e.part[1:0] || m_axis_tdata[43:32] != e.bcid[11:0] ||
-              m_axis_tdata[51:50] != e.window[1:0] || !e.l1id_known ||
-              m_axis_tdata[31:0] != e.l1id) begin
-            $error("record header %h, expected partition %0d crossing %0d window %0d L1ID %h",
-                   m_axis_tdata[63:0], e.part, e.bcid, e.window, e.l1id);
-          end
+          a_records_order :
+          assert (m_axis_tdata[49:48] == e.part[1:0] && m_axis_tdata[43:32] == e.bcid[11:0] &&
+                  m_axis_tdata[51:50] == e.window[1:0] && e.l1id_known &&
+                  m_axis_tdata[31:0] == e.l1id)
+          else
+            $error(
+                "a_records_order: header %h, expected partition %0d bcid %0d window %0d L1ID %h",
+                m_axis_tdata[63:0],
+                e.part,
+                e.bcid,
+                e.window,
+                e.l1id
+            );
+          sending = e;
+          sending_valid = 1'b1;
           records_seen++;
         end
       end
+      if (beat && m_axis_tlast) sending_valid = 1'b0;
 
       if (phase_locked && phase == 4'd1) begin
         // L1IDs of the records of the previous crossing
@@ -257,12 +362,14 @@ module gctp_readout_chk #(
         if (res_l1a[p] && event_enable[3][p]) begin
           expected_t e;
           e.number = next_number;
+          e.crossing = crossing_now - 3;
           e.bcid = event_bcid[3];
           e.part = p;
           e.window = event_window[3];
           e.l1id = '0;
           e.l1id_known = 1'b0;
-          e.dropped = 1'b0;
+          e.dropped = count_now >= RECORDS;
+          drop_pending = e.dropped;
           expected.push_back(e);
           fill_pending[p] = 1'b1;
           fill_number[p] = next_number;
@@ -271,6 +378,11 @@ module gctp_readout_chk #(
           next_number++;
         end
       end
+
+      if (crossing_end) crossing_now++;
+      model_queued = sending_valid;
+      foreach (expected[i]) if (!expected[i].dropped) model_queued++;
+      model_used = distinct_crossings();
     end
   end
 

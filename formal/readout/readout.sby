@@ -1,38 +1,42 @@
 [tasks]
-bmc: default
-lossless
-order
-cover
+records: default
+cover: default
+bmc
 
-# The default task is a bounded proof of 100 cycles from reset: the crossing lock, L1As from the
-# first events on with readout busy, the records of the first events through the queue, their
-# headers and the end of the first records under any tready. It does not reach a full queue or a
-# store span near its limit, which only simulation covers so far. The lossless and order tasks are
-# the same properties as unbounded proofs by property-directed reachability; they did not finish,
-# so they are not run by default. The store RAM is replaced by a model whose read data is free in
-# every cycle: record contents do not matter here, and the header fields that identify a record
-# (partition, window and L1ID) come from the record queue. For the same reason the store slots of
-# the crossings are free values, which only moves records between zero and stored rows.
+# The records task proves the properties unbounded by induction of length 1: its invariants tie the
+# record queue, the L1ID fill and the reader's pipeline to the record numbers of the harness in
+# every reachable state. Its step runs on bitwuzla, which takes about half a minute where yices did
+# not finish in 12 minutes. The cover task reaches readout busy with eight records owed, the header
+# of the second record, and a full queue of 16 owed records with tready low. The bmc task checks the
+# properties alone, without the invariants, for 100 cycles from reset, which takes the first records
+# through the queue and the reader up to the header of the second record out (cycle 96 in the cover
+# task), and serves the deliberate test bug p6, which it finds at cycle 97. A run on the design as
+# it is passed 110 cycles.
+#
+# The store RAM is replaced by a model whose read data is free in every cycle: record contents do
+# not matter here, and the header fields that identify a record (partition, window and L1ID) come
+# from the record queue. For the same reason the store slots of the crossings are free values,
+# which covers every state of the slot allocation, the store at its 80 crossings included, and
+# only moves records between zero and stored rows. A record needs no slot to be queued.
 [options]
-lossless: mode prove
-order: mode prove
+records: mode prove
+records: depth 1
+cover: mode cover
+cover: depth 135
+cover: skip 90
 bmc: mode bmc
 bmc: depth 100
-cover: mode cover
-cover: depth 200
 
 [engines]
-lossless: abc pdr
-order: abc pdr
+records: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 bmc: abc bmc3
-cover: smtbmc yices
 
 [script]
 read_slang -I . gctp_defs.vh gctp_ram_sp_free.sv gctp_readout_stage.v gctp_readout_slots.v gctp_readout_queue.v gctp_readout_reader.v gctp_readout.v gctp_readout_formal.sv --top gctp_readout_formal
 prep -top gctp_readout_formal
 flatten
-lossless: delete */t:$check */a_no_overflow */a_queue_owed %u %d
-order: delete */t:$check */a_header_* */a_record_length %u %d
+bmc: delete */t:$check r:FLAVOR=assert %i */a_records_* */a_header_* */a_record_length */a_queue_owed %u %u %u %d
 cutpoint */dut.crossing_slots */dut.u_reader.slot_valid
 memory_map
 # Out-of-range selects read as free values.

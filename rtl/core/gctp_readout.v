@@ -46,7 +46,6 @@ module gctp_readout #(
 
   localparam integer STORE_SLOTS = 96;  // physical slots, for the queued records and recent crossings
   localparam integer SLOT_W = 7;
-  localparam integer STAMP_W = 8;
   localparam integer ROW_W = 4 * GCTP_AXIS_W;
   localparam integer ROW_AW = 3;
   localparam integer ADDR_W = SLOT_W + ROW_AW;
@@ -55,6 +54,7 @@ module gctp_readout #(
   localparam integer VALID_HISTORY = 4;  // crossings c-1 to c-4
   localparam integer CFG_W = 6;  // window and the four enable bits
   localparam integer RECORDS = 16;
+  localparam [6:0] QUEUE_SLOTS = 7'd80;  // crossings that the windows of 16 records can hold
 
   // ROWS OF A CROSSING SLOT
   localparam [ROW_AW-1:0] ROW_INPUTS = 3'd0;
@@ -99,18 +99,14 @@ module gctp_readout #(
   wire crossing_end = phase_locked && (phase == PH_LAST);
   wire [3:0] phase_next = (phase == PH_LAST) ? 4'd0 : phase + 4'd1;
 
-  // LOCAL CROSSING
-  // The stamp counts crossings modulo 256 for window arithmetic.
-  reg [STAMP_W-1:0] stamp_reg;
+  // EVENT HISTORY
   reg [VALID_HISTORY-1:0] valid_hist_reg;  // bit k: crossing c-1-k is an event
   integer k;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stamp_reg <= {STAMP_W{1'b0}};
       valid_hist_reg <= {VALID_HISTORY{1'b0}};
     end else if (crossing_end) begin
-      stamp_reg <= stamp_reg + 1'b1;
       valid_hist_reg <= {valid_hist_reg[VALID_HISTORY-2:0], xing_valid};
     end
   end
@@ -151,7 +147,6 @@ module gctp_readout #(
     end
   end
 
-  wire [1:0] decision_window = cfg_event_reg[2][5:4];
   wire [1:0] record_window = cfg_event_reg[3][5:4];
   wire [3:0] record_enable = cfg_event_reg[3][3:0];
 
@@ -366,7 +361,6 @@ module gctp_readout #(
   wire [39:0] head_slots;
   wire [4:0] queued;
   wire [6:0] used_slots;
-  wire [6:0] free_slots;
   wire busy;
 
   gctp_readout_queue #(
@@ -379,7 +373,6 @@ module gctp_readout #(
       .push_part(push_part),
       .push_window(record_window),
       .push_ttype(push_ttypes[8*push_part+:8]),
-      .push_stamp(stamp_reg - 8'd3),
       .push_slots(push_slots),
       .push_accept(push_accept),
       .push_drop(push_drop),
@@ -399,10 +392,7 @@ module gctp_readout #(
       .head_tag(head_tag),
       .head_slots(head_slots),
       .busy_stage(phase_locked && phase == PH_BUSY),
-      .busy_window(decision_window),
       .queued(queued),
-      .used_slots(used_slots),
-      .free_slots(free_slots),
       .busy(busy)
   );
 
@@ -427,6 +417,7 @@ module gctp_readout #(
       .release_valid(record_done),
       .release_tag(head_tag),
       .release_slots(head_slots),
+      .used_slots(used_slots),
       .alloc_ok(alloc_ok)
   );
 
@@ -489,6 +480,6 @@ module gctp_readout #(
   assign st_ro_status = {15'd0, busy, 1'b0, used_slots, 3'd0, queued};
   assign ev_readout_overflow = overflow_reg;
   assign ro_free_records = RECORDS[4:0] - queued;
-  assign ro_free_slots = free_slots;
+  assign ro_free_slots = QUEUE_SLOTS - used_slots;
 
 endmodule

@@ -1,4 +1,4 @@
-// Record queue of the readout builder, with the store occupancy and the readout busy.
+// Record queue of the readout builder, with the readout busy.
 module gctp_readout_queue #(
     parameter integer PARTS = 4
 ) (
@@ -11,7 +11,6 @@ module gctp_readout_queue #(
     input wire [1:0] push_part,
     input wire [1:0] push_window,
     input wire [7:0] push_ttype,
-    input wire [7:0] push_stamp,
     input wire [39:0] push_slots,
     output wire push_accept,
     output wire push_drop,
@@ -39,19 +38,14 @@ module gctp_readout_queue #(
 
     // OCCUPANCY AND BUSY
     input wire busy_stage,
-    input wire [1:0] busy_window,
     output wire [4:0] queued,
-    output wire [6:0] used_slots,
-    output wire [6:0] free_slots,
     output wire busy
 );
 
   localparam integer RECORDS = 16;
   localparam integer INDEX_W = 4;
   localparam integer PTR_W = 5;
-  localparam integer STAMP_W = 8;
   localparam integer AGE_W = 7;
-  localparam integer STORE_SLOTS = 80;
   localparam [AGE_W-1:0] AGE_MAX = 7'd127;
   localparam [AGE_W-1:0] AGE_PUSH = 7'd3;  // the L1A crossing is three crossings old at the push
   localparam integer SLOTS_W = 40;  // store slots of crossings n-2 to n+2
@@ -64,7 +58,6 @@ module gctp_readout_queue #(
   wire [INDEX_W-1:0] tail_index = tail_reg[INDEX_W-1:0];
   wire [INDEX_W-1:0] issue_index = issue_reg[INDEX_W-1:0];
   wire [PTR_W-1:0] count = tail_reg - head_reg;
-  wire empty = count == {PTR_W{1'b0}};
   wire full = count == RECORDS[PTR_W-1:0];
 
   // ENTRIES
@@ -73,23 +66,10 @@ module gctp_readout_queue #(
   reg [7:0] ttype_reg[0:RECORDS-1];
   reg [31:0] l1id_reg[0:RECORDS-1];
   reg [RECORDS-1:0] l1id_ok_reg;
-  reg [STAMP_W-1:0] stamp_reg[0:RECORDS-1];  // L1A crossing
   reg [SLOTS_W-1:0] slots_reg[0:RECORDS-1];
   reg [AGE_W-1:0] age_reg[0:RECORDS-1];  // crossings since the L1A crossing
-  reg [6:0] tail_last_reg;  // last crossing of the newest record's window, modulo 128
 
-  // OCCUPANCY
-  wire [6:0] head_first = stamp_reg[head_index][6:0] - {5'd0, window_reg[head_index]};
-  wire [6:0] used_span = tail_last_reg - head_first + 7'd1;  // at most 80
-  wire [6:0] used = empty ? 7'd0 : used_span;
-
-  // PUSH
-  // The span after the push is counted from the head's age, which saturates, because the head
-  // can wait in the queue for any number of crossings.
-  wire [6:0] push_last = push_stamp[6:0] + {5'd0, push_window};
-  wire [STAMP_W-1:0] push_span = empty ? {5'd0, push_window, 1'b1} :
-      {1'b0, age_reg[head_index]} + {6'd0, push_window} + {6'd0, window_reg[head_index]} - 8'd2;
-  wire push_fits = !full && (push_span <= STORE_SLOTS[STAMP_W-1:0]);
+  wire push_fits = !full;
 
   // L1ID FILL, ONE ENTRY PER PARTITION
   reg [INDEX_W-1:0] fill_index_reg[0:PARTS-1];
@@ -103,7 +83,6 @@ module gctp_readout_queue #(
       head_reg <= {PTR_W{1'b0}};
       tail_reg <= {PTR_W{1'b0}};
       issue_reg <= {PTR_W{1'b0}};
-      tail_last_reg <= 7'd0;
       l1id_ok_reg <= {RECORDS{1'b0}};
       fill_pending_reg <= {PARTS{1'b0}};
       for (i = 0; i < RECORDS; i = i + 1) begin
@@ -111,7 +90,6 @@ module gctp_readout_queue #(
         window_reg[i] <= 2'd0;
         ttype_reg[i] <= 8'd0;
         l1id_reg[i] <= 32'd0;
-        stamp_reg[i] <= {STAMP_W{1'b0}};
         slots_reg[i] <= {SLOTS_W{1'b0}};
         age_reg[i] <= {AGE_W{1'b0}};
       end
@@ -144,12 +122,10 @@ module gctp_readout_queue #(
         part_reg[tail_index] <= push_part;
         window_reg[tail_index] <= push_window;
         ttype_reg[tail_index] <= push_ttype;
-        stamp_reg[tail_index] <= push_stamp;
         slots_reg[tail_index] <= push_slots;
         age_reg[tail_index] <= AGE_PUSH;
         l1id_ok_reg[tail_index] <= 1'b0;
         tail_reg <= tail_reg + 1'b1;
-        tail_last_reg <= push_last;
         for (p = 0; p < PARTS; p = p + 1) begin
           if (push_part == p[1:0]) begin
             fill_index_reg[p]   <= tail_index;
@@ -171,19 +147,13 @@ module gctp_readout_queue #(
   // READOUT BUSY
   // Taken with the queue as it stands after the edge that ends phase 7 of the decision crossing.
   wire [PTR_W-1:0] free_records = RECORDS[PTR_W-1:0] - count;
-  // For the busy rule the slots run from the oldest record's first crossing up to the decision
-  // crossing, so a head that waits keeps using up the store while no new record arrives.
-  wire [STAMP_W-1:0] busy_used = empty ? {STAMP_W{1'b0}} :
-      {1'b0, age_reg[head_index]} + {6'd0, window_reg[head_index]} + 8'd1;
-  wire [STAMP_W-1:0] slot_reserve = {5'd0, busy_window, 1'b0} + 8'd4;
   reg busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
     end else if (busy_stage) begin
-      busy_reg <= (free_records < PARTS[PTR_W-1:0]) ||
-          (busy_used + slot_reserve > STORE_SLOTS[STAMP_W-1:0]);
+      busy_reg <= free_records < PARTS[PTR_W-1:0];
     end
   end
 
@@ -202,9 +172,6 @@ module gctp_readout_queue #(
   assign issue_age = age_reg[issue_index];
   assign issue_slots = slots_reg[issue_index];
   assign queued = count;
-  assign used_slots = used;
-  assign free_slots = (busy_used >= STORE_SLOTS[STAMP_W-1:0]) ? 7'd0 :
-      STORE_SLOTS[6:0] - busy_used[6:0];
   assign busy = busy_reg;
 
 endmodule
