@@ -23,6 +23,7 @@ rtl/core/gctp_monitor_freq.v
 rtl/core/gctp_prescaler.v
 rtl/core/gctp_prescaler_divider.v
 rtl/core/gctp_prescaler_lane.v
+rtl/core/gctp_radix4_step.v
 rtl/core/gctp_readout.v
 rtl/core/gctp_readout_queue.v
 rtl/core/gctp_readout_reader.v

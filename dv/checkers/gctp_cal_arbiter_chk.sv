@@ -52,7 +52,7 @@ module gctp_cal_arbiter_chk #(
   logic [2:0] previous[TW_PORTS];
   logic [TW_PORTS-1:0] released;
   logic event_valid;
-  logic [32:0] event_orbit;
+  logic [31:0] event_orbit;  // wraps at 2^32 like ORBIT_NUMBER
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,7 +72,7 @@ module gctp_cal_arbiter_chk #(
       end
       if (event_now) begin
         event_valid <= xing_valid;
-        event_orbit <= {1'b0, orbit_number} + (xing_bcid_next == 12'd0 ? 33'd1 : 33'd0);
+        event_orbit <= orbit_number + (xing_bcid_next == 12'd0 ? 32'd1 : 32'd0);
         for (int r = 0; r < TW_PORTS; r++)
         if (sample[r] == 3'd0 && previous[r] == 3'd0) released[r] <= 1'b1;
       end
@@ -95,7 +95,7 @@ module gctp_cal_arbiter_chk #(
 
   a_grant_turn :
   assert property (grant_now && grant_reg != '0 |->
-                   (event_orbit % {17'd0, modulus_reg}) == {17'd0, turn_reg})
+                   (event_orbit % {16'd0, modulus_reg}) == {16'd0, turn_reg})
   else
     $error(
         "calibration grant on orbit %0d, not a turn (modulus %0d, turn %0d)",
@@ -210,6 +210,9 @@ module gctp_cal_arbiter_chk #(
 
   c_load :
   cover property (load);
+
+  c_orbit_wrap :
+  cover property (event_now && orbit_seen_reg == 32'hFFFF_FFFF && orbit_number == 32'd0);
 
 endmodule
 

@@ -94,9 +94,6 @@ module gctp_cal_arbiter #(
   // The orbit number modulo the shadow modulus is worked out serially from the boundary decision
   // on, two bits a cycle, and is ready long before the first event of the block is prepared. No
   // re-lock can move the orbit number while the boundary is decided.
-  // Each step compares the shifted remainder with one, two and three moduli side by side, so only
-  // one subtraction lies between the remainder flops. Two subtractions in series missed the clock
-  // in the stand-alone build.
   reg decided_seen_reg;
   reg [DIV_COUNT_W-1:0] div_left_reg;
   reg [DIVIDEND_W-1:0] div_dividend_reg;
@@ -107,29 +104,27 @@ module gctp_cal_arbiter #(
   wire div_start = blk_decided && !decided_seen_reg;
   wire div_busy = (div_left_reg != {DIV_COUNT_W{1'b0}});
   wire [15:0] div_divisor_start = effective_modulus(cfg_cal_modulus);
-  wire [17:0] div_triple_start = {2'b00, div_divisor_start} + {1'b0, div_divisor_start, 1'b0};
+  wire [17:0] div_triple_start;
 
-  // The remainder stays below the modulus, so the shifted remainder fits 18 bits.
-  wire [17:0] div_shifted = {div_rem_reg, div_dividend_reg[DIVIDEND_W-1-:2]};
-  // A difference that is kept is below the modulus, so only its sign and low 16 bits are read.
+  // The quotient digits are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [18:0] div_trial_one = {1'b0, div_shifted} - {3'b000, div_divisor_reg};
-  wire [18:0] div_trial_two = {1'b0, div_shifted} - {2'b00, div_divisor_reg, 1'b0};
-  wire [18:0] div_trial_three = {1'b0, div_shifted} - {1'b0, div_triple_reg};
+  wire [1:0] div_digit;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [15:0] div_rem_next;
+  wire [15:0] div_rem_next;
 
-  always @(*) begin
-    if (!div_trial_three[18]) begin
-      div_rem_next = div_trial_three[15:0];
-    end else if (!div_trial_two[18]) begin
-      div_rem_next = div_trial_two[15:0];
-    end else if (!div_trial_one[18]) begin
-      div_rem_next = div_trial_one[15:0];
-    end else begin
-      div_rem_next = div_shifted[15:0];
-    end
-  end
+  gctp_radix4_step #(
+      .WIDTH (16),
+      .PREFIX(0)
+  ) u_div_step (
+      .remainder(div_rem_reg),
+      .dividend_bits(div_dividend_reg[DIVIDEND_W-1-:2]),
+      .divisor(div_divisor_reg),
+      .divisor_triple(div_triple_reg),
+      .digit(div_digit),
+      .remainder_next(div_rem_next),
+      .load_divisor(div_divisor_start),
+      .load_divisor_triple(div_triple_start)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -157,43 +152,47 @@ module gctp_cal_arbiter #(
 
   // ORBIT RESIDUE
   // The residue follows the orbit number modulo the active modulus. The orbit number only ever
-  // steps by one, at a crossing numbered 0 or a re-lock.
+  // steps by one, at a crossing numbered 0 or a re-lock, so the orbit after 2^32 - 1 is 0 and its
+  // residue starts again from 0. Counting on would leave 2^32 modulo the modulus there.
   reg [31:0] orbit_seen_reg;
+  reg orbit_last_reg;  // orbit number seen is 2^32 - 1
   reg [15:0] residue_reg;
   reg event_reg;
   reg event_zero_reg;
 
-  function [15:0] residue_step;
-    input [15:0] value;
-    input [15:0] modulus;
-    reg [15:0] sum;
-    begin
-      sum = value + 16'd1;
-      residue_step = (sum == modulus) ? 16'd0 : sum;
+  wire [15:0] residue_sum = residue_reg + 16'd1;
+  wire residue_clear = orbit_last_reg || (residue_sum == modulus_reg);
+  wire [15:0] residue_advance = residue_clear ? 16'd0 : residue_sum;
+  wire residue_load = step_event && (cfg_swap || (orbit_number != orbit_seen_reg));
+  wire [15:0] residue_value = cfg_swap ? div_rem_reg : residue_advance;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      residue_reg <= 16'd0;
+    end else if (residue_load) begin
+      residue_reg <= residue_value;
     end
-  endfunction
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       orbit_seen_reg <= 32'd0;
-      residue_reg    <= 16'd0;
+      orbit_last_reg <= 1'b0;
       event_reg      <= 1'b0;
       event_zero_reg <= 1'b0;
     end else if (step_event) begin
       orbit_seen_reg <= orbit_number;
-      if (cfg_swap) begin
-        residue_reg <= div_rem_reg;
-      end else if (orbit_number != orbit_seen_reg) begin
-        residue_reg <= residue_step(residue_reg, modulus_reg);
-      end
+      orbit_last_reg <= (orbit_number == 32'hFFFF_FFFF);
       event_reg      <= xing_valid;
       event_zero_reg <= next_zero;
     end
   end
 
   // Event n starts a new orbit when its predicted number is 0. A re-lock in crossing n itself is
-  // not known yet, so event n keeps the orbit of its prediction.
-  wire [15:0] event_residue = event_zero_reg ? residue_step(residue_reg, modulus_reg) : residue_reg;
+  // not known yet, so event n keeps the orbit of its prediction. From phase 2 on, the residue and
+  // the orbit number seen are those of crossing n - 1.
+  wire [15:0] event_residue = event_zero_reg ? residue_advance : residue_reg;
+
   wire turn_match = (event_residue == turn_reg);
   wire slot_open = event_reg && enable_reg && bg_bits_next[group_reg] && turn_match;
 

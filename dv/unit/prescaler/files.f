@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/core/gctp_prescaler_divider.v
+rtl/core/gctp_radix4_step.v
 rtl/core/gctp_prescaler_lane.v
 rtl/core/gctp_prescaler.v
 dv/checkers/gctp_prescaler_chk.sv
