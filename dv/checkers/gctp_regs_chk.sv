@@ -29,6 +29,8 @@ module gctp_regs_chk #(
 
     // HOST TABLE BUS
     input wire host_hold,
+    input wire [3:0] phase,
+    input wire st_phase_locked,
     input wire [3:0] host_valid,
     input wire host_write,
     input wire [17:0] host_addr,
@@ -216,9 +218,32 @@ module gctp_regs_chk #(
   a_host_ack_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (host_ack & ~host_valid) == 4'd0);
 
-  // host_hold is looked at one cycle before a held access starts or takes effect.
+  // host_hold is looked at one cycle before a held access starts or takes effect. A PS_SEED read
+  // is a register read and is not held.
+  localparam [10:0] SEED_REGION = 11'h003;  // PS_SEED, byte addresses 0x00600 to 0x007FF
+
+  wire seed_read = !host_write && host_addr[17:7] == SEED_REGION;
+
   a_host_start_outside_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(|host_valid) |-> !$past(host_hold));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      |host_valid
+  ) && !seed_read |-> !$past(
+      host_hold
+  ));
+
+  // A PS_SEED write is a register write, checked in the cycle before BVALID rises. BVALID follows
+  // four cycles after the start, and the window changes only at the ends of phases 9 and 0, so
+  // the write may start only in phases 1 to 6 once the phase is locked.
+  a_seed_write_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      |host_valid
+  ) && host_write && host_addr[17:7] == SEED_REGION |-> !$past(
+      st_phase_locked
+  ) || ($past(
+      phase
+  ) >= 4'd1 && $past(
+      phase
+  ) <= 4'd6));
 
   // COMMANDS
   wire any_command = cmd_bcr_request || |cmd_ecr_request || cmd_lb_close || cmd_lb_release;
@@ -329,6 +354,8 @@ bind gctp_regs gctp_regs_chk #(
     .s_axil_rready(s_axil_rready),
     .irq(irq),
     .host_hold(host_hold),
+    .phase(phase),
+    .st_phase_locked(st_phase_locked),
     .host_valid(host_valid),
     .host_write(host_write),
     .host_addr(host_addr),

@@ -329,6 +329,7 @@ module gctp_core #(
       .s_axil_rready(s_axil_rready),
       .irq(irq),
       .host_hold(host_hold),
+      .phase(phase),
       .host_valid(host_valid),
       .host_write(host_write),
       .host_addr(host_addr),

@@ -37,6 +37,7 @@ module gctp_regs #(
 
     // HOST TABLE ACCESS, ONE VALID BIT PER UNIT
     input wire host_hold,
+    input wire [3:0] phase,
     output wire [3:0] host_valid,
     output wire host_write,
     output wire [17:0] host_addr,
@@ -154,6 +155,8 @@ module gctp_regs #(
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_EXECUTE = 2'd1;
   localparam [1:0] STATE_HOST = 2'd2;
+  localparam [3:0] PHASE_SEED_FIRST = 4'd1;  // phases that may start a PS_SEED write
+  localparam [3:0] PHASE_SEED_LAST = 4'd6;
 
   wire access_start;
   wire [17:0] access_start_addr;
@@ -236,7 +239,15 @@ module gctp_regs #(
   wire register_error = !sel_host && (!sel_register || (access_write && sel_read_only));
   wire register_wait = sel_register && access_write && sel_held && host_hold;
   wire register_done = executing && !sel_host && !register_wait;
-  wire host_start = executing && sel_host && !host_hold;
+
+  // PS_SEED is a register that the prescaler serves, so only its writes wait out the window. A
+  // PS_SEED write answers four cycles after it starts, and it starts in phases 1 to 6 only, because
+  // a lock raises host_hold in phase 1 and the window edge falls in phase 0.
+  wire seed_access = sel_table && (addr_reg[17:7] == GCTP_REG_PS_SEED[19:9]);
+  wire seed_read = seed_access && !access_write;
+  wire seed_write = seed_access && access_write;
+  wire seed_phase = !st_phase_locked || ((phase >= PHASE_SEED_FIRST) && (phase <= PHASE_SEED_LAST));
+  wire host_start = executing && sel_host && (!host_hold || seed_read) && (!seed_write || seed_phase);
   wire host_done = (state_reg == STATE_HOST) && (|(host_valid_reg & host_ack) || sa_done);
   wire commit = register_done && access_write && !register_error;
 

@@ -116,6 +116,7 @@ module regs_bench #(
   wire [48*32-1:0] cfg_hist_sel;
 
   // STATUS INPUTS AND EVENTS
+  reg [3:0] phase = 4'd0;
   reg st_phase_locked;
   reg st_xing_locked;
   reg st_orbit_busy;
@@ -201,6 +202,7 @@ module regs_bench #(
       .cfg_lb_arm(cfg_lb_arm),
       .lb_arm_clear(lb_arm_clear),
       .cfg_port_partition(cfg_port_partition),
+      .phase(phase),
       .st_phase_locked(st_phase_locked),
       .st_xing_locked(st_xing_locked),
       .st_orbit_busy(st_orbit_busy),
@@ -873,7 +875,9 @@ module regs_bench #(
     if (rst_n) check_outputs();
 
     // HOST BUS
-    if ((host_valid != 0) && (prev_host_valid == 0) && prev_hold)
+    // the window holds PS_SEED writes only, so a PS_SEED read may start inside it
+    if ((host_valid != 0) && (prev_host_valid == 0) && prev_hold &&
+        !(!host_write && host_addr[17:7] == 11'h003))
       fail("table access started after a cycle of host_hold");
     if ((host_valid != 0) && hold_cycles > 0) cov_table_waited++;
 
@@ -934,6 +938,9 @@ module regs_bench #(
   endtask
 
   // The units run a little after the other drivers so that they see this cycle's reset.
+  // phase of the crossing, free running
+  always @(posedge clk) phase <= (phase == 4'd9) ? 4'd0 : phase + 4'd1;
+
   always @(posedge clk) begin
     #2;
     host_ack   = 4'd0;
