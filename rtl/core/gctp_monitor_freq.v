@@ -23,10 +23,12 @@ module gctp_monitor_freq (
   // REFERENCE COUNTER
   reg  [COUNT_W-1:0] ref_count_reg;
   reg  [COUNT_W-1:0] ref_gray_reg;
+  reg                ref_reset_reg;  // the reset as the counter took it
 
   wire [COUNT_W-1:0] ref_count_next = ref_count_reg + 1'b1;
 
   always @(posedge ref_clk) begin
+    ref_reset_reg <= !ref_rst_n;
     if (!ref_rst_n) begin
       ref_count_reg <= {COUNT_W{1'b0}};
       ref_gray_reg  <= {COUNT_W{1'b0}};
@@ -42,6 +44,7 @@ module gctp_monitor_freq (
   // count.
   wire [COUNT_W-1:0] gray_sync;
   wire ref_rst_sync;
+  wire ref_reset_taken_sync;
 
   gctp_sync #(
       .WIDTH(COUNT_W)
@@ -61,6 +64,15 @@ module gctp_monitor_freq (
       .q    (ref_rst_sync)
   );
 
+  gctp_sync #(
+      .WIDTH(1)
+  ) u_taken_sync (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .d    (ref_reset_reg),
+      .q    (ref_reset_taken_sync)
+  );
+
   function [COUNT_W-1:0] gray_to_binary;
     input [COUNT_W-1:0] gray;
     integer b;
@@ -73,7 +85,9 @@ module gctp_monitor_freq (
   endfunction
 
   // The reference reset is seen a cycle before the count it cleared, and is stretched so that
-  // no gate starts on a count taken across the reset jump.
+  // no gate starts on a count taken across the reset jump. A pulse on ref_rst_n shorter than a
+  // core period restarts the counter when a reference edge catches it, and the core's own sample
+  // can miss it. So the level that the counter took, which lasts a reference period, is watched too.
   reg [COUNT_W-1:0] ref_binary_reg;
   reg [STRETCH-1:0] reset_level_reg;
 
@@ -82,7 +96,8 @@ module gctp_monitor_freq (
     reset_level_reg <= {reset_level_reg[STRETCH-2:0], !ref_rst_sync};
   end
 
-  wire ref_reset_seen = !ref_rst_sync || (reset_level_reg != {STRETCH{1'b0}});
+  wire ref_reset_seen = !ref_rst_sync || (reset_level_reg != {STRETCH{1'b0}}) ||
+      ref_reset_taken_sync;
 
   // GATES
   // The first gate starts at the phase lock, in the cycle of the first strobe, and each gate ends

@@ -208,19 +208,23 @@ module tb;
     phase_count = 1;
   endtask
 
-  // A reference reset of three to nine core cycles and at least one reference edge, inside a gate of
-  // three crossings or more and at least 10 core cycles from either end of it
-  task automatic reference_reset();
+  // A reference reset inside a gate of three crossings or more and at least 12 core cycles from
+  // either end of it. A long one lasts three to nine core cycles. A short one ends one time unit
+  // after the first reference edge, so it can end before the next core edge.
+  task automatic reference_reset(bit short);
     long_gates = 1;
     while (!(gate_open && gate_length >= 3 && gate_crossings == 0)) crossing();
     long_gates = 0;
-    repeat (10) @(negedge clk);
+    repeat (12) @(negedge clk);
     ref_reset_pending = 1;
     ref_reset_cycle = cycle;
     gate_bad = 1;
     ref_rst_n = 1'b0;
-    #(30 + $urandom_range(20));
-    repeat (1 + $urandom_range(1)) @(posedge ref_clk);
+    if (!short) begin
+      #(30 + $urandom_range(20));
+      repeat ($urandom_range(1)) @(posedge ref_clk);
+    end
+    @(posedge ref_clk);
     #1 ref_rst_n = 1'b1;
   endtask
 
@@ -237,7 +241,7 @@ module tb;
       phase_count = (phase_count + 1) % PHASES;
       goal = gates_ended + GATES / 2;
       while (gates_ended < goal) crossing();
-      if (epoch % 2 == 1) reference_reset();
+      if (epoch % 2 == 1) reference_reset(epoch == 3);
       goal = gates_ended + GATES / 2;
       while (gates_ended < goal) crossing();
       repeat (LATENCY + 2) @(negedge clk);
