@@ -22,27 +22,27 @@ gate-nomatch u_file.sel_index_reg
 [collect *]
 join *
 
-# The two longest partitions are named to sort first, so that they start first.
+# The two widest partitions go to reachability alone, because structural hashing folds the logic
+# that both copies share and reachability finds the relation between the selected index and the
+# register number. Every other partition tries induction first, and reachability where the
+# selected index is read.
 [partition *]
 amend u_file.sel_number_reg
 name a_hist_sel u_shadow.hist_sel_reg
 name a_read_data u_axil.r_data_reg
 
-# Partitions that read the selected index need its relation to the register number, which
-# induction does not find, so reachability runs first.
-[strategy pdr]
+[strategy wide]
 use sby
 engine abc pdr
-timeout 600
+timeout 1200
+apply gctp_regs.a_hist_sel
+apply gctp_regs.a_read_data
 
 [strategy sat]
 use sat
 depth 5
 
-# All 48 HIST_SEL channels form one partition, which takes several minutes.
-[strategy pdr_long]
+[strategy pdr]
 use sby
 engine abc pdr
-timeout 2400
-pin gctp_regs.a_hist_sel
-apply gctp_regs.a_hist_sel
+timeout 600
