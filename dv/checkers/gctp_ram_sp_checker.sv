@@ -31,10 +31,10 @@ module gctp_ram_sp_checker #(
   assert property (@(posedge clk) clocked |-> !$isunknown(en) && (!en || !$isunknown(we)));
 
   a_write_address_known :
-  assert property (@(posedge clk) en && we |-> !$isunknown(addr));
+  assert property (@(posedge clk) clocked && en && we |-> !$isunknown(addr));
 
   a_address_in_range :
-  assert property (@(posedge clk) en && !$isunknown(addr) |-> addr < DEPTH);
+  assert property (@(posedge clk) clocked && en && !$isunknown(addr) |-> addr < DEPTH);
 
 endmodule
 

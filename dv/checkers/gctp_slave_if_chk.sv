@@ -74,8 +74,12 @@ module gctp_slave_if_chk (
   assert property (disable iff (!rst_n || reset_seen) $past(slave_now && !locked) |-> busy_out)
   else $error("busy_out low in slave mode without the upstream lock");
 
+  // A flop rather than $past, whose first sample would reach back before the first clock edge.
+  logic reset_cycle = 1'b0;
+  always_ff @(posedge clk) reset_cycle <= !rst_n;
+
   a_busy_reset :
-  assert property (@(posedge clk) disable iff (1'b0) $past(!rst_n) |-> busy_out)
+  assert property (@(posedge clk) disable iff (1'b0) reset_cycle |-> busy_out)
   else $error("busy_out low after a reset cycle");
 
 endmodule

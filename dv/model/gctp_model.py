@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import bisect
 import json
 import sys
 from collections import deque
@@ -184,6 +185,7 @@ class Stimulus:
         self.factors = []  # correction factors software computed from what it read
         self.upstream = []  # upstream timing word changes: cycle, valid, data
         self.busy_out = []  # busy_out changes: cycle, level (None for x)
+        self.loads = []  # RAM table words loaded in reset: cycle, table address, data
         self.bad_lines = []
         self.build = rm.CENTRAL
         self.build_error = None
@@ -262,6 +264,8 @@ def parse_logs(stim_path, out_path):
                     st.aborts.append((int(fields[1]), fields[2], int(fields[3], 16)))
                 elif tag == "MARK":
                     st.marks.append((int(fields[1]), " ".join(fields[2:])))
+                elif tag == "LOAD":
+                    st.loads.append((int(fields[1]), int(fields[2], 16), hex_field(fields[3], 32)))
                 elif tag == "END":
                     st.end = int(fields[1])
                 else:
@@ -269,7 +273,7 @@ def parse_logs(stim_path, out_path):
                 if tag not in ("MARK",) and len(fields) > {"I": 6, "S": 2, "O": 2, "B": 3, "C": 3,
                                                            "U": 4,
                                                            "WR": 7, "RD": 6, "RST": 3, "REFRST": 3,
-                                                           "ABORT": 4, "END": 2}[tag]:
+                                                           "ABORT": 4, "END": 2, "LOAD": 4}[tag]:
                     raise ValueError("extra fields")
             except (ValueError, IndexError):
                 st.bad_lines.append("%s:%d: %s" % (stim_path, number, line.rstrip()))
@@ -441,9 +445,11 @@ class Model:
         segments = split_segments(st)
         self.words_by_port = self._index_words()
         tw_used = np.zeros(len(self.tw), dtype=bool)
+        self._preload(segments)
         for seg in segments:
             self._outside_until(seg.start - 1)
             self._apply_aborts(seg.start)
+            self._preload_until(seg.start)
             self.banks.core_reset()
             self.regs.reset()
             self.t0 = None
@@ -461,6 +467,33 @@ class Model:
             for item in items:
                 if not item.get("seen"):
                     self.error("%s at cycle %d outside a running core" % (kind, item["time"]))
+
+    # The testbench may load the RAM tables straight into their RAMs while the core is in reset.
+    # Bank 0 is active after every reset and the RAMs keep their contents through it.
+    PRELOADED = ("TERM_TABLE", "BUNCH_GROUP", "PATTERN")
+
+    def _preload(self, segments):
+        self.loads = sorted(self.st.loads)
+        self.load_pos = 0
+        for cycle, addr, _ in self.loads:
+            dec = self.b.decode(addr)
+            if any(seg.start <= cycle < seg.end for seg in segments):
+                self.error("table word 0x%05x loaded at cycle %d while the core runs"
+                           % (addr, cycle))
+            elif not dec or dec[0] != "table" or dec[1].name not in self.PRELOADED:
+                self.error("LOAD at cycle %d of 0x%05x, which is not a RAM table" % (cycle, addr))
+        if self.loads:
+            self.bump("tables_preloaded")
+
+    def _preload_until(self, time):
+        while self.load_pos < len(self.loads) and self.loads[self.load_pos][0] < time:
+            _, addr, data = self.loads[self.load_pos]
+            self.load_pos += 1
+            dec = self.b.decode(addr)
+            if dec and dec[0] == "table" and dec[1].name in self.PRELOADED:
+                spec, entry = dec[1], dec[2]
+                self.banks.data[spec.name][0, entry] = data & spec.mask
+                self.banks.known[spec.name][0, entry] = True
 
     def _outside_until(self, time):
         while self.host_pos < len(self.host_ops) and self.host_ops[self.host_pos][1] <= time:
@@ -1218,9 +1251,8 @@ class Model:
     # STAND-ALONE: BUSY_OUT AND STATUS
     def _mode_timeline(self):
         """Slave mode in force, as change cycles and values."""
-        # A write before the crossing lock shows on busy_out with its response, so the mode
-        # changes one cycle before the response cycle.
-        changes = [(self.seg.start, 0)] + [(t - 1, v) for t, v in self.mode_writes]
+        # A write before the crossing lock takes effect in its response cycle.
+        changes = [(self.seg.start, 0)] + [(t, v) for t, v in self.mode_writes]
         t0 = self.t0
         if self.lock is not None:
             changes = [c for c in changes if c[0] < t0 + PHASES * self.lock]
@@ -1237,7 +1269,6 @@ class Model:
         """The three causes of busy_out as they stand in each of `cycles` (after the phase lock)."""
         t0 = self.t0
         K = self.K
-        crossing = (cycles - t0) // PHASES
 
         # veto of partition 0 for the last decided event, held from the cycle after the decision
         n = (cycles - t0 - PHASES) // PHASES - 2
@@ -1250,17 +1281,20 @@ class Model:
         s = self.periphery._segment()
         queued_at = np.array([r.queued for r in s.kept], dtype=np.int64)
         ends = np.array(s.kept_ends, dtype=np.int64)
-        firsts = np.array([r.first for r in s.kept] + [0], dtype=np.int64)
         end = np.searchsorted(queued_at, cycles, side="left")
         start = np.searchsorted(ends, cycles - 1, side="right")
         queued = np.maximum(end - start, 0)
-        used = np.where(queued > 0, crossing - firsts[np.minimum(start, len(firsts) - 1)] + 1, 0)
+        spans, where = np.unique(np.stack([start, np.maximum(end, start)]), axis=1,
+                                 return_inverse=True)
+        span_slots = np.array([gctp_periphery.used_slots(s.kept[a:b]) for a, b in spans.T],
+                              dtype=np.int64)
+        used = span_slots[where.reshape(-1)]
         writes = [(self.seg.start, 0x5010)] + sorted(self.threshold_writes)
         w_times = np.array([t for t, _ in writes], dtype=np.int64)
         w_values = np.array([v for _, v in writes], dtype=np.int64)
         thresh = w_values[np.searchsorted(w_times, cycles, side="right") - 1]
         threshold = ((16 - queued < (thresh & 0x1F))
-                     | (np.maximum(80 - used, 0) < (thresh >> 8 & 0x7F)))
+                     | (gctp_periphery.QUEUE_SLOTS - used < (thresh >> 8 & 0x7F)))
 
         # slave mode without the upstream lock
         m_times, m_values = self._mode_timeline()
@@ -1290,6 +1324,24 @@ class Model:
         self.bump("busy_out_threshold_only_cycles", int(alone.sum()))
         self.bump("busy_out_unlocked_cycles", int((mode & ~lock).sum()))
         self.sa_live = (cycles, mode, lock, level, threshold)
+
+        # edges of busy_out that one cause alone moves
+        unlocked = mode & ~lock
+        quiet = ~np.concatenate([[True], veto[:-1]]) & ~veto
+        after_lock = cycles >= t0 + PHASES * self.lock if self.lock is not None \
+            else np.zeros(len(cycles), dtype=bool)
+        moved = np.concatenate([[False], np.diff(unlocked.astype(np.int8)) != 0])
+        still = np.concatenate([[False], threshold[:-1]]) | threshold
+        modes = np.concatenate([[False], np.diff(mode.astype(np.int8)) != 0])
+        self.bump("busy_out_mode_change_edges", int((moved & modes & quiet & ~still
+                                                      & after_lock).sum()))
+        steps = np.concatenate([[False], np.diff(threshold.astype(np.int8)) != 0])
+        other = np.concatenate([[True], unlocked[:-1]]) | unlocked
+        written = np.isin(cycles, [t for t, _ in self.threshold_writes])
+        self.bump("busy_out_threshold_write_edges", int((steps & written & quiet & ~other).sum()))
+        if getattr(self, "up_l1a", None) is not None and self.K:
+            self.bump("slave_l1a_in_deadtime",
+                      int((self.up_l1a[:self.K] & self.veto_src[:self.K, 0, 2]).sum()))
 
     def _check_busy_out(self):
         st = self.st
@@ -2016,6 +2068,21 @@ class Model:
             tp = t0 + PHASES * k
             self.mon_pushes.append((tp - PHASES, tp + STATUS_LAG * PHASES, record))
 
+        # every change of what a beat reads, for beats held across one
+        changes = sorted([c["boundary"] for c in self.mon_closes]
+                         + [c["start"] for c in self.mon_closes] + self.mon_opens[1:]
+                         + [(lo, hi) for lo, hi, _ in self.mon_pushes])
+        self.mon_change_lo = [lo for lo, _ in changes]
+        self.mon_change_hi_min = [hi for _, hi in changes]
+        for n in range(len(changes) - 2, -1, -1):
+            following = self.mon_change_hi_min[n + 1]
+            self.mon_change_hi_min[n] = min(self.mon_change_hi_min[n], following)
+
+    def _held_across_change(self, valid, taken):
+        """Whether a beat presented in `valid` and taken in `taken` spans a change."""
+        n = bisect.bisect_right(self.mon_change_lo, valid)
+        return n < len(self.mon_change_lo) and self.mon_change_hi_min[n] < taken
+
     def _closed_state(self, a, v):
         """Blocks whose closed set may be readable in [a, v], and whether it may be not ready."""
         blocks = []
@@ -2046,6 +2113,8 @@ class Model:
         self.mon_kept = []
         self.mon_head = 0
         self.mon_pushed = 0
+        self.mon_maybe = set()  # kept records that a full queue may have dropped instead
+        self.mon_found_empty = False  # the last lone beat at 0x020000 found the queue empty
         self.mon_read_sets = {}
         self._monitor_windows(seg)
         for burst in self.st.mon_bursts:
@@ -2081,9 +2150,29 @@ class Model:
                 self.mon_drops.append(lo)
                 self.bump("records_lost")
             else:
-                if outstanding == RECORD_QUEUE - 1 and self.mon_pops and self.mon_pops[-1][1] >= lo:
-                    raise ModelError("record pushed on a nearly full queue while one is removed")
+                # The removal that made room may have come after the push, which the full queue
+                # then dropped. The push cycle and the fetch of the removing beat are known only
+                # to a few cycles, so the reads that follow decide which it was.
+                if outstanding == RECORD_QUEUE - 1 and self.mon_pops and self.mon_pops[-1][1] > lo:
+                    self.mon_maybe.add(len(self.mon_kept))
+                    self.bump("records_exchanged")
                 self.mon_kept.append((lo, hi, record))
+
+    def _settle_head(self, a, fits):
+        """Decides a record that a full queue may have dropped, once a beat reads the head."""
+        self._admit_pushes(a)
+        head = self.mon_head
+        if head >= len(self.mon_kept) or head not in self.mon_maybe:
+            return
+        self.mon_maybe.discard(head)
+        if fits(self.mon_kept[head][2]):
+            self.bump("records_exchange_kept")
+            return
+        self.bump("records_exchange_dropped")
+        self.bump("records_lost")
+        self.mon_drops.append(self.mon_kept[head][0])
+        del self.mon_kept[head]
+        self.mon_maybe = set(n - 1 if n > head else n for n in self.mon_maybe)
 
     def _record_head(self, a, v):
         """The oldest record as a beat in [a, v] may find it: (record or None, may be empty)."""
@@ -2130,6 +2219,8 @@ class Model:
                 last = taken
                 continue
             region = mon_decode(addr) if well_formed else None
+            if region is not None and self._held_across_change(valid, taken):
+                self.bump("mon_%s_beats_held_across_change" % region[0])
             if pending is not None and region != ("record", 1):
                 self._record_first_alone(*pending)
                 pending = None
@@ -2222,8 +2313,11 @@ class Model:
             return
         crossing = (v - self.t0) // PHASES
         bound = 0
-        for b in self._open_blocks(a, v):
+        blocks = self._open_blocks(a, v)
+        for b in blocks:
             bound = max(bound, self._open_bound(b, index, crossing))
+        if len(blocks) > 1 and blocks[-1] >= 2:
+            self.bump("mon_open_across_boundary")  # a change-over after the first drain
         if data > bound:
             self.mismatches.append("data corruption: %s: open counter %d read %d, more than the "
                                    "%d events of its block so far" % (where, index, data, bound))
@@ -2235,6 +2329,7 @@ class Model:
         return (number & M32) | (first & M32) << 32, orbits & M32
 
     def _record_first_alone(self, a, v, resp, data, where):
+        self._settle_head(a, lambda record: self._record_values(record)[0] == data)
         record, may_be_empty = self._record_head(a, v)
         allowed = set()
         if record is not None:
@@ -2242,10 +2337,16 @@ class Model:
         if may_be_empty:
             allowed.add(0)
         self._record_check(where, resp, data, allowed)
+        self.mon_found_empty = resp == 0 and data == 0 and may_be_empty
 
     def _record_second_alone(self, a, v, resp, data, where):
+        self._settle_head(a, lambda record: self._record_values(record)[1] == data)
         record, may_be_empty = self._record_head(a, v)
+        found_empty = self.mon_found_empty
+        self.mon_found_empty = False
         if record is not None and data == self._record_values(record)[1] and resp == 0:
+            if found_empty:
+                self.bump("records_lone_after_empty")
             self._take_record(record, a, v)
             return
         allowed = {RECORD_EMPTY} if may_be_empty else set()
@@ -2256,6 +2357,8 @@ class Model:
     def _record_pair(self, first, second):
         a, v, resp, data, where = first
         _, v2, resp2, data2, where2 = second
+        self.mon_found_empty = False
+        self._settle_head(a, lambda record: self._record_values(record)[0] == data)
         record, may_be_empty = self._record_head(a, v)
         if record is not None and not (data2 == RECORD_EMPTY and may_be_empty):
             head, tail = self._record_values(record)
@@ -2284,14 +2387,17 @@ class Model:
             ready.add(1)
         if may_be_empty:
             ready.add(0)
-        pushed_sure = sum(1 for lo, hi, _ in self.mon_kept if hi <= t)
-        pushed_maybe = sum(1 for lo, hi, _ in self.mon_pushes if lo <= t) - len(self.mon_drops)
+        unsettled = [self.mon_kept[n][0] for n in self.mon_maybe]
+        pushed_sure = sum(1 for lo, hi, _ in self.mon_kept if hi <= t) \
+            - sum(1 for lo in unsettled if lo <= t)
+        pushed_maybe = sum(1 for lo, hi, _ in self.mon_pushes if lo <= t) \
+            - sum(1 for lo in self.mon_drops if lo <= t)
         popped_sure = sum(1 for a, v in self.mon_pops if v < t)
         popped_maybe = sum(1 for a, v in self.mon_pops if a <= t)
         low = max(pushed_sure - popped_maybe, 0)
         high = min(max(pushed_maybe - popped_sure, 0), RECORD_QUEUE)
         lost = {1} if any(lo + 4 * PHASES < t for lo in self.mon_drops) else {0}
-        if any(lo <= t for lo in self.mon_drops):
+        if any(lo <= t for lo in self.mon_drops + unsettled):
             lost.add(1)
         data = r["data"]
         self.bump("mon_status_reads")
@@ -2799,6 +2905,20 @@ COVER_GOALS = {
                          "upstream_missing": 300, "upstream_malformed": 8, "upstream_dropped": 1,
                          "slave_l1a": 100, "busy_out_unlocked_cycles": 1000},
     "sa_resets": {"upstream_locks": 2, "slave_l1a": 100, "busy_out_unlocked_cycles": 1000},
+    "release_resets": {"records_cut_by_reset": 1, "partial_records": 1,
+                       "freq_gates_after_ref_reset": 1, "freq_valid_reads": 1,
+                       "freq_invalid_reads": 2, "cal_grants": 20, "veto_source_0": 20,
+                       "readout_busy_decisions": 20, "records": 20},
+    "sa_mon_record_queue": {"records_exchanged": 2, "records_read": 20},
+    "mon_boundary": {"mon_open_across_boundary": 1, "mon_open_beats": 100, "mon_open_nonzero": 50,
+                     "mon_closed_beats_held_across_change": 1, "records_lone_after_empty": 1},
+    "sa_slave_deadtime": {"slave_l1a_in_deadtime": 20, "slave_l1a": 100, "upstream_locks": 1},
+    "sa_busy_out_edges": {"busy_out_mode_change_edges": 2, "busy_out_threshold_write_edges": 8,
+                          "mode_changes_to_slave": 1, "mode_changes_to_local": 1},
+    "sa_slave_busy_drops": {"slave_l1a": 100, "readout_drops": 3, "overflow_flag_reads": 3,
+                            "readout_queue_full": 3},
+    "sa_slave_lock_l1a": {"upstream_locks": 1, "upstream_dropped": 1, "records": 2,
+                          "records_window_2": 2},
 }
 
 

@@ -34,7 +34,7 @@ WRITE_GUARD = 12
 
 COVER_GOALS = {
     "readout_backpressure": {"records": 100, "readout_busy_decisions": 200, "veto_source_1": 50,
-                             "readout_busy_by_slots": 100, "readout_busy_edge_phase_7": 1,
+                             "readout_busy_by_entries": 100, "readout_busy_edge_phase_7": 1,
                              "readout_busy_edge_phase_8": 1, "readout_drops": 5,
                              "ro_status_reads": 10, "overflow_flag_reads": 1,
                              "records_windows_changed": 1, "long_stalls": 3},
@@ -46,6 +46,15 @@ COVER_GOALS = {
     "readout_core_reset": {"records": 20, "records_cut_by_reset": 1, "partial_records": 1,
                            "ro_status_reads": 3},
     "readout_target": {"records": 4000, "l1a_with_readout": 4000},
+    "ro_occupancy": {"records": 30, "readout_long_wait_decisions": 300,
+                     "readout_busy_decisions": 100, "readout_queue_full": 5,
+                     "ro_status_reads_nonempty": 5},
+    "ro_full_exchange": {"readout_fit_edge": 1, "readout_fit_just_freed": 1,
+                         "readout_queue_full": 5, "readout_drops": 1, "records": 20},
+    "ro_window_boundary": {"records": 5, "records_windows_changed": 2, "records_window_0": 2,
+                           "records_window_2": 2, "overlapping_records": 2,
+                           "ro_status_reads_nonempty": 6},
+    "cal_relock_grant": {"cal_relock_grants": 2, "cal_relock_events": 4},
     "cal_partitions": {"cal_grants": 20, "cal_grants_partition_0": 5, "cal_grants_partition_1": 5},
     "cal_held": {"cal_grants": 3, "cal_held_not_regranted": 20},
     "cal_round_robin": {"cal_grants": 64, "cal_full_rounds": 2, "cal_turn_skips": 10,
@@ -61,6 +70,22 @@ COVER_GOALS = {
 
 def window_of(ro_ctrl):
     return min(ro_ctrl & 3, 2)
+
+
+def used_slots(records):
+    """Distinct crossings held by the records' windows; a crossing before the phase lock holds
+    none."""
+    spans = sorted((max(r.first, 0), r.last) for r in records)
+    used = 0
+    reach = None
+    for first, last in spans:
+        if reach is None or first > reach:
+            used += last - first + 1
+            reach = last
+        elif last > reach:
+            used += last - reach
+            reach = last
+    return used
 
 
 def pack_beats(bits):
@@ -181,44 +206,39 @@ class Periphery:
         self.model.bump(name, amount)
 
     # READOUT BUSY AND RECORDS
-    def _busy_rule(self, s, time, crossing, window):
-        """Readout busy for a decision in `crossing`, with the handshakes up to `time`."""
-        start = s.completed(time)
-        queued = len(s.kept) - start
-        slots = crossing - s.kept[start].first + 1 if queued else 0
-        by_entries = QUEUE_RECORDS - queued < self.model.b.parts
-        by_slots = QUEUE_SLOTS - slots < 2 * window + 4
-        return by_entries, by_slots
+    def _busy_rule(self, s, time):
+        """Readout busy by occupancy, with the handshakes up to `time`.
+
+        Slots need no term: with PARTS entries free at most 16 - PARTS records hold at most
+        5 (16 - PARTS) crossings."""
+        queued = len(s.kept) - s.completed(time)
+        return QUEUE_RECORDS - queued < self.model.b.parts
 
     def readout_busy(self, k, ro_ctrl):
         """Readout busy seen by the decision of event k."""
         s = self._segment()
         time = s.t0 + PHASES * (k + 2) + BUSY_VIEW_PHASE
-        window = window_of(ro_ctrl)
-        by_entries, by_slots = self._busy_rule(s, time, k + 2, window)
-        busy = by_entries or by_slots
+        busy = self._busy_rule(s, time)
         s.busy[k] = busy
+        start = s.completed(time)
+        if not busy and start < len(s.kept) \
+                and k + 2 - s.kept[start].first + 1 > QUEUE_SLOTS - (2 * window_of(ro_ctrl) + 4):
+            self._bump("readout_long_wait_decisions")  # busy under a rule of slots from the oldest
 
         # decisions that a last handshake one edge earlier or later would have changed
-        if busy != any(self._busy_rule(s, time - 1, k + 2, window)):
+        if busy != self._busy_rule(s, time - 1):
             self._bump("readout_busy_edge_phase_7")
-        if busy != any(self._busy_rule(s, time + 1, k + 2, window)):
+        if busy != self._busy_rule(s, time + 1):
             self._bump("readout_busy_edge_phase_8")
         if busy:
             self._bump("readout_busy_decisions")
-            if by_entries:
-                self._bump("readout_busy_by_entries")
-            if by_slots:
-                self._bump("readout_busy_by_slots")
+            self._bump("readout_busy_by_entries")
         return busy
 
     @staticmethod
     def _fits(s, record, time):
-        """Whether the record fits, with the handshakes up to `time`."""
-        start = s.completed(time)
-        entries = len(s.kept) - start
-        first = s.kept[start].first if entries else record.first
-        return entries < QUEUE_RECORDS and record.last - first + 1 <= QUEUE_SLOTS
+        """Whether the record's queue entry is free, with the handshakes up to `time`."""
+        return len(s.kept) - s.completed(time) < QUEUE_RECORDS
 
     def decided(self, k, l1a, ro_ctrl):
         """L1As of event k per partition, once decided."""
@@ -245,8 +265,12 @@ class Periphery:
             fits = self._fits(s, record, queued - 1)
             if fits != self._fits(s, record, queued):
                 self._bump("readout_fit_edge")
+            if fits and not self._fits(s, record, queued - 2):
+                self._bump("readout_fit_just_freed")
             if fits:
                 s.keep(record)
+                if len(s.kept) - s.completed(queued - 1) == QUEUE_RECORDS:
+                    self._bump("readout_queue_full")
             else:
                 s.drops.append(record)
                 self._bump("readout_drops")
@@ -477,7 +501,7 @@ class Periphery:
         time = r["time"] - 1
         start, end = s.status(time)
         queued = end - start
-        slots = s.kept[end - 1].last - s.kept[start].first + 1 if queued else 0
+        slots = used_slots(s.kept[start:end])
         c = (time - s.t0) // PHASES
         busy_allowed = set()
         for k in (c - 3, c - 2):
@@ -485,10 +509,7 @@ class Periphery:
                 busy_allowed.add(s.busy[k])
         n = c - 2
         if 0 <= n < s.K and m.locked[n]:
-            window = window_of(m.blocks[m.block_of[n]].reg("RO_CTRL"))
-            used = c - s.kept[start].first + 1 if queued else 0
-            busy_allowed.add(QUEUE_RECORDS - queued < m.b.parts
-                             or QUEUE_SLOTS - used < 2 * window + 4)
+            busy_allowed.add(QUEUE_RECORDS - queued < m.b.parts)
         if not busy_allowed:
             busy_allowed = {False}
         data = r["data"]
@@ -739,6 +760,8 @@ class Periphery:
         sample = m.cal_sample
         for n in np.nonzero(orbits != m.orbit_no)[0].tolist():
             self._bump("cal_relock_events")
+            if m.cal_type[n].any():
+                self._bump("cal_relock_grants")
             if n < 4 or m.pred2[n] < 0:
                 continue
             cfg = m.blocks[m.block_of[n]]
@@ -866,6 +889,9 @@ class Periphery:
                      m.cover.get("veto_source_1", 0), m.cover.get("readout_drops", 0)))
             if busy or m.cover.get("readout_drops", 0):
                 m.error("readout target missed: readout busy in %d decisions" % busy)
+        if m.scenario == "ro_occupancy" and m.cover.get("readout_drops", 0):
+            m.error("%d records lost although every partition enables readout busy"
+                    % m.cover["readout_drops"])
         for name, minimum in sorted(self.cover_goals().items()):
             if m.cover.get(name, 0) < minimum:
                 m.error("periphery cover point %s reached %d, needs %d"

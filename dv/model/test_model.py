@@ -751,6 +751,55 @@ class ModelTests(unittest.TestCase):
         self.assertEqual(len(model.mismatches), 5, model.mismatches)
         self.assertEqual(len(errors(model)), 5, errors(model))  # MON_STATUS twice
 
+    def test_lone_record_beats(self):
+        b = counting_bench()
+        k1 = b.event_crossing(1, 0)
+        k2 = b.event_crossing(2, 0)
+        m = Monitor()
+        m.read(b.cycle(k1 + 320), 0x020000, [(0, 0), (0, 1)])
+        m.read(b.cycle(k1 + 330), 0x020000, [(0, 0)])  # the queue is empty
+        m.read(b.cycle(k2 + 320), 0x020008, [(0, 1)])  # takes block 1, queued since
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        self.assertEqual(model.cover["records_lone_after_empty"], 1)
+        self.assertEqual(model.cover["records_read"], 2)
+        m.lines[-1] = "MRB %d %d 020008 0 %016x" % (b.cycle(k2 + 320) + 2, b.cycle(k2 + 320) + 2,
+                                                    1 << 63)
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(len(model.mismatches), 1, model.mismatches)
+
+    def test_record_on_a_full_queue_as_one_leaves(self):
+        def queue(outcome):
+            m = gm.Model.__new__(gm.Model)
+            m.cover = {}
+            m.mon_pushes = [(100 * n, 100 * n + 30, (n, n, 1)) for n in range(18)]
+            m.mon_pushed = 0
+            m.mon_kept = []
+            m.mon_head = 0
+            m.mon_drops = []
+            m.mon_pops = []
+            m.mon_maybe = set()
+            m._admit_pushes(1600)
+            self.assertEqual(len(m.mon_kept), 16)
+            # the oldest record is removed by a beat whose fetch may follow the next push
+            m.mon_head = 1
+            m.mon_pops.append((1690, 1705))
+            m._admit_pushes(1650)
+            self.assertEqual(m.cover["records_exchanged"], 1)
+            m.mon_head = 16
+            m._settle_head(1650, lambda record: record == outcome)
+            return m
+
+        m = queue((16, 16, 1))
+        self.assertEqual(m.cover["records_exchange_kept"], 1)
+        self.assertEqual(len(m.mon_kept), 17)
+        self.assertEqual(m.mon_drops, [])
+        m = queue((17, 17, 1))
+        self.assertEqual(m.cover["records_exchange_dropped"], 1)
+        self.assertEqual(len(m.mon_kept), 16)
+        self.assertEqual(m.mon_drops, [1600])
+
     def test_open_set_reads(self):
         b = counting_bench()
         k1 = b.event_crossing(1, 0)
@@ -995,8 +1044,8 @@ class StandaloneTests(unittest.TestCase):
         l1a = {40: 1, LOCK + 6: 1 | 0x12 << 3, N2: 1 | 0x21 << 3, N2 + 100: 1 | 0x5A << 3,
                N2 + 200: 1 | 1 << 12}
         b = self.slave_bench(l1a)
-        write_time = b.cycle(1, 5)  # the first host write: SA_CTRL
-        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (write_time, 1), (lock_edge(N2), 0)]
+        write_time = b.cycle(1, 5)  # the first host write: SA_CTRL, in force from its response
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (write_time + 1, 1), (lock_edge(N2), 0)]
         m, _, _ = run_model(b, extra=busy_out_lines(changes))
         self.assertEqual(m.lock, LOCK)
         self.assertEqual(int(m.x[N2]), B)
@@ -1021,8 +1070,8 @@ class StandaloneTests(unittest.TestCase):
         m, _, _ = run_model(b, extra=busy_out_lines(early))
         self.assertEqual(len(m.mismatches), 1)
 
-        # the mode write before the crossing lock shows with its response, not a cycle later
-        for rise in (write_time - 1, write_time + 1):
+        # the mode write before the crossing lock shows a cycle after its response
+        for rise in (write_time, write_time + 2):
             shifted = changes[:3] + [(rise, 1)] + changes[4:]
             m, _, _ = run_model(b, extra=busy_out_lines(shifted))
             self.assertEqual(len(m.mismatches), 1)
@@ -1037,7 +1086,7 @@ class StandaloneTests(unittest.TestCase):
             b.swap(1)
         setup(b)
         b.reg("LB_CMD", 2, at=b.cycle(LOCK + ORBIT + 20))
-        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (b.cycle(1, 5), 1),
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (b.cycle(1, 5) + 1, 1),
                    (lock_edge(N2), 0), (decision_cycle(m0 + 1) + 2, 1),
                    (decision_cycle(m0 + 8) + 2, 0)]
         m, _, _ = run_model(b, extra=busy_out_lines(changes))
@@ -1060,7 +1109,7 @@ class StandaloneTests(unittest.TestCase):
         b.read(0xC0C, 0x50F, at=b.cycle(late, 3))
         b.read(0xC10, 2 << 16 | 1, at=b.cycle(late + 2, 3))
         b.read(0xC14, 2, at=b.cycle(late + 4, 3))
-        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (b.cycle(1, 5), 1),
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (b.cycle(1, 5) + 1, 1),
                    (lock_edge(N2), 0), (lock_edge(bad_bcr), 1),
                    (lock_edge(N2 + ORBIT), 0), (lock_edge(missing), 1)]
         m, _, _ = run_model(b, extra=busy_out_lines(changes))
@@ -1104,6 +1153,31 @@ class StandaloneTests(unittest.TestCase):
         rise = T0 + 10 * (first + 3) + 4
         m, _, _ = run_model(b, extra=busy_out_lines([(0, "x"), (1, 1), (T0 + 2, 0), (rise, 1)]))
         self.assertEqual(m.mismatches, [])
+
+    def test_used_slots_count_shared_crossings_once(self):
+        b = StandaloneBench(orbits=2)
+        first = b.crossings - 36
+        for k in (first, first + 1, first + 20):
+            b.word(k - 1, 0, 1)
+
+        def setup(b):
+            b.simple_item(0, 0, 0, 0)
+            b.reg("RO_CTRL", 2 | 1 << 4)
+            b.reg("SA_BUSY_THRESH", 75 << 8)
+        configure_and_swap(b, setup)
+        read_at = b.cycle(first + 25, 5)
+        b.read(0x884, 3 | 11 << 8, at=read_at)
+        rise = T0 + 10 * (first + 1 + 3) + 4  # six slots held once the second record counts
+        changes = [(0, "x"), (1, 1), (T0 + 2, 0), (rise, 1)]
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.mismatches, [])
+        self.assertEqual(len(m.periphery.state.kept), 3)
+
+        # the span from the oldest window to the newest is not what is counted
+        b.lines[-1] = "RD %d %d %05x %08x %d" % (read_at - 3, read_at, 0x884, 3 | 25 << 8, 0)
+        m, _, _ = run_model(b, extra=busy_out_lines(changes))
+        self.assertTrue(any("RO_STATUS" in e for e in errors(m)))
 
     def test_calibration_on_an_absent_partition(self):
         b = StandaloneBench(orbits=3)

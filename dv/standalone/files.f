@@ -2,8 +2,24 @@
 +incdir+rtl
 -f rtl/standalone.f
 -f rtl/common/sim/fakeram.f
+dv/checkers/gctp_aligner_chk.sv
+dv/checkers/gctp_bunch_group_chk.sv
+dv/checkers/gctp_cal_arbiter_chk.sv
 dv/checkers/gctp_core_chk.sv
+dv/checkers/gctp_formal_props_chk.sv
+dv/checkers/gctp_counters_chk.sv
+dv/checkers/gctp_generators_chk.sv
+dv/checkers/gctp_histogram_chk.sv
+dv/checkers/gctp_matrix_chk.sv
+dv/checkers/gctp_mon_axi_chk.sv
+dv/checkers/gctp_monitor_chk.sv
 dv/checkers/gctp_pattern_gen_chk.sv
+dv/checkers/gctp_prescaler_chk.sv
+dv/checkers/gctp_prescaler_lane_chk.sv
+dv/checkers/gctp_readout_chk.sv
+dv/checkers/gctp_ram_sp_checker.sv
+dv/checkers/gctp_regs_chk.sv
 dv/checkers/gctp_slave_if_chk.sv
+dv/checkers/gctp_timing_chk.sv
 dv/checkers/gctp_veto_chk.sv
 dv/standalone/tb.sv

@@ -44,6 +44,14 @@ module gctp_tb_axil (
     rready  = 0;
   end
 
+  // QUIET IN RESET
+  // The first edge of the run is left out, because the start state is random until then.
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && cycle > 0 && (awready === 1'b1 || wready === 1'b1 ||
+                                        arready === 1'b1 || bvalid === 1'b1 || rvalid === 1'b1))
+      tb_error("control port ready or valid high while the core is in reset");
+  end
+
   // One access at a time, as software on one thread would issue them.
   task automatic acquire();
     while (locked || reserved) @(posedge clk);

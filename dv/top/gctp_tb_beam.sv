@@ -73,12 +73,22 @@ module gctp_tb_beam
     return value;
   endfunction
 
+  // The clock state is set by a process of this module, not by the caller. Verilator refuses the
+  // blocking writes next to the clocked ones when the caller is a scenario's class.
+  int start_number;
+  event start_request;
+
   task automatic start(int first_aligned);
+    start_number = (first_aligned - 1 + ORBIT) % ORBIT;
+    -> start_request;
+  endtask
+
+  always @(start_request) begin
     pulse_at = 0;
-    number_q = (first_aligned - 1 + ORBIT) % ORBIT;
+    number_q = start_number;
     phase_q  = 9;
     running  = 1;
-  endtask
+  end
 
   initial begin
     bc_strobe = 0;

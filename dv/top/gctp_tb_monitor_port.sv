@@ -289,8 +289,8 @@ module gctp_tb_monitor_port (
 
   // QUIET IN RESET
   always @(posedge clk) begin
-    if (rst_n === 1'b0 && (arready === 1'b1 || rvalid === 1'b1 || awready === 1'b1 ||
-                           wready === 1'b1 || bvalid === 1'b1))
+    if (rst_n === 1'b0 && cycle > 0 && (arready === 1'b1 || rvalid === 1'b1 ||
+                                        awready === 1'b1 || wready === 1'b1 || bvalid === 1'b1))
       tb_error("monitoring port ready or valid high while the core is in reset");
   end
 

@@ -12,8 +12,12 @@ module gctp_tb_records (
   localparam int ReadyRandom = 0;
   localparam int ReadyLongLow = 1;  // long stretches low, shorter ones high
   localparam int ReadyHigh = 2;
+  localparam int ReadyHoldLast = 3;  // high until the current record has hold_beats beats taken
+  localparam int ReadyDriven = 4;  // follows ready_drive
 
   int ready_mode = ReadyRandom;
+  int hold_beats;
+  bit ready_drive;
   int ready_percent = 75;  // random mode
   int low_min = 300;
   int low_max = 3000;
@@ -54,13 +58,15 @@ module gctp_tb_records (
       waiting_data = m_axis_tdata;
       waiting_last = m_axis_tlast;
     end else begin
-      if (m_axis_tvalid === 1'b1) tb_error("m_axis_tvalid high while rst_n is low");
+      if (m_axis_tvalid === 1'b1 && cycle > 0) tb_error("m_axis_tvalid high while rst_n is low");
       waiting = 0;
       beat_in_record = 0;
     end
 
     case (ready_mode)
       ReadyHigh: m_axis_tready <= 1;
+      ReadyHoldLast: m_axis_tready <= beat_in_record < hold_beats;
+      ReadyDriven: m_axis_tready <= ready_drive;
       ReadyLongLow: begin
         if (run_left <= 0) begin
           m_axis_tready <= !m_axis_tready;
@@ -69,7 +75,7 @@ module gctp_tb_records (
         end
         run_left--;
       end
-      default:   m_axis_tready <= $urandom_range(99, 0) < ready_percent;
+      default: m_axis_tready <= $urandom_range(99, 0) < ready_percent;
     endcase
   end
 endmodule

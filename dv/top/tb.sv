@@ -85,6 +85,7 @@ module tb;
   localparam int GrpBunchGroup = 32;
   localparam int GrpHistogram = 64;
   localparam int GrpAll = 127;
+  localparam int GrpPreloaded = GrpTermTable | GrpBunchGroup;  // the groups held in RAM
 
   // CLOCKS AND RESETS
   logic clk = 0;
@@ -329,6 +330,34 @@ module tb;
       .m_axis_tlast(m_axis_tlast)
   );
 
+  // HOST ACCESSES
+  // Scenarios reach the control and monitoring ports through this object. Verilator copies a
+  // module task into every caller, and the access tasks are long, so they are compiled once here.
+  class gctp_tb_host;
+    task write(input logic [19:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+      u_axil.write(addr, data, strb);
+    endtask
+
+    task read(input logic [19:0] addr, output logic [31:0] data);
+      u_axil.read(addr, data);
+    endtask
+
+    task write_and_read(input logic [19:0] addr, input logic [31:0] data,
+                        output logic [31:0] seen);
+      u_axil.write_and_read(addr, data, seen);
+    endtask
+
+    task read_burst(input logic [23:0] addr, input int len, input logic [3:0] id);
+      u_monitor.read_burst(addr, len, id);
+    endtask
+
+    task read_range(input logic [23:0] addr, input int beats, ref logic [63:0] data[$]);
+      u_monitor.read_range(addr, beats, data);
+    endtask
+  endclass
+
+  gctp_tb_host host = new();
+
   // CONFIGURATION IMAGE
   // The image is what software means to load into the shadow copies before the next swap.
   int unsigned term_sel[TERMS][8];
@@ -373,6 +402,7 @@ module tb;
 
   string scenario;
   string test_dir;
+  bit tables_preloaded;  // the RAM tables are in through the back door, and the next load skips them
   bit releaser_on = 1;
   int orbits_run;
 
@@ -553,7 +583,7 @@ module tb;
     while (writes_pending.size() > 0) begin
       access_t a;
       a = writes_pending.pop_front();
-      u_axil.write(a.addr, a.data);
+      host.write(a.addr, a.data);
       writes_issued.push_back(a);
     end
     u_axil.random_delays = keep;
@@ -581,7 +611,7 @@ module tb;
     keep = u_axil.random_delays;
     u_axil.random_delays = 0;
     do @(posedge clk); while (u_beam.phase_q != 2);
-    u_axil.write(addr, data);
+    host.write(addr, data);
     u_axil.random_delays = keep;
   endtask
 
@@ -591,8 +621,8 @@ module tb;
     int x;
     x = u_beam.aligned();
     if (x < 40 || x > ORBIT - 600) wait_crossing(40);
-    u_axil.write(RegLbArm, groups);
-    u_axil.write(RegLbCmd, 1);
+    host.write(RegLbArm, groups);
+    host.write(RegLbCmd, 1);
     wait_crossing(ORBIT - 3);
     wait_crossing(0);
     apply_link_settings();
@@ -607,6 +637,10 @@ module tb;
 
   // Configures and swaps in one go: the pending image of the given groups.
   task automatic load(int groups, bit shuffle = 0, bit full_rate = 0, int checks = 0);
+    if (tables_preloaded) begin
+      load_preloaded(groups);
+      return;
+    end
     push_groups(groups & ~GrpBunchGroup);
     issue(shuffle, full_rate);
 
@@ -627,9 +661,9 @@ module tb;
       access_t a;
       a = writes_issued[$urandom_range(writes_issued.size()-1, 0)];
       if (a.addr >= TabTermSelect || (a.addr >= RegPsSeed && a.addr < RegPsSeed + 4 * LANES)) begin
-        u_axil.read(a.addr, value);
+        host.read(a.addr, value);
         if (a.addr >= TabItemPrescale && a.addr < TabItemPsmode)
-          u_axil.read(a.addr - TabItemPrescale + TabItemCut, value);
+          host.read(a.addr - TabItemPrescale + TabItemCut, value);
       end
     end
   endtask
@@ -638,7 +672,7 @@ module tb;
   initial begin
     forever begin
       wait_crossing(30);
-      if (releaser_on && rst_n === 1'b1) u_axil.write(RegLbCmd, 2);
+      if (releaser_on && rst_n === 1'b1) host.write(RegLbCmd, 2);
     end
   end
 
@@ -700,7 +734,124 @@ module tb;
     $fdisplay(stim_fd, "REFRST %0d 1", cycle + 1);
     u_monitor.enabled = 1;
     repeat (40) @(posedge clk);
-    u_axil.write(RegBcrCtrl, 32'h0001_0000);
+    host.write(RegBcrCtrl, 32'h0001_0000);
+  endtask
+
+  // BACK-DOOR TABLE LOAD
+  // The term tables and the bunch-group maps are written straight into bank 0 of their RAMs while
+  // the core is in reset. Bank 0 is active after reset and the RAMs keep their contents through
+  // it, so the image is in effect from the first crossing. Each word is logged as
+  // LOAD <cycle> <table address> <data> for the model. Through the control port the map alone
+  // takes one word per crossing, a whole orbit of set-up.
+  localparam int TermLanes = TERMS / 8;
+  localparam int MapRows = (ORBIT + 511) / 512;  // rows of bank 0, two fakeram_512x8 tiles each
+
+  event preload_request;
+  event preload_check;
+  int preload_mismatches;
+
+  // Term t is in lane t mod TermLanes and slot t div TermLanes, at {bank, slot, word} of its lane.
+  `define GCTP_TB_TERM_RAM(LANE) \
+    dut.u_core.u_matrix.g_term_lane[LANE].u_lane.u_table.g_macros.g_row[0].g_col[0].g_macro.u_ram
+
+  // The map of crossing n is at {bank, n}, bytes in two tiles of a row.
+  `define GCTP_TB_MAP_RAM(ROW, COL) \
+    dut.u_core.u_bunch_group.u_map.g_macros.g_row[ROW].g_col[COL].g_macro.u_ram
+
+  for (genvar lane = 0; lane < TermLanes; lane++) begin : g_term_preload
+    always @(preload_request) begin
+      for (int slot = 0; slot < 8; slot++)
+        for (int w = 0; w < 32; w++)
+          `GCTP_TB_TERM_RAM(lane).mem[32*slot+w] <= term_tab[TermLanes*slot+lane][8*w+:8];
+    end
+
+    always @(preload_check) begin
+      for (int slot = 0; slot < 8; slot++)
+        for (int w = 0; w < 32; w++)
+          if (`GCTP_TB_TERM_RAM(lane).mem[32*slot+w] !== term_tab[TermLanes*slot+lane][8*w+:8])
+            preload_mismatches++;
+    end
+  end
+
+  for (genvar row = 0; row < MapRows; row++) begin : g_map_preload
+    for (genvar col = 0; col < 2; col++) begin : g_col
+      always @(preload_request) begin
+        for (int a = 0; a < 512 && 512 * row + a < ORBIT; a++)
+          `GCTP_TB_MAP_RAM(row, col).mem[a] <= bg_map[512*row+a][8*col+:8];
+      end
+
+      always @(preload_check) begin
+        for (int a = 0; a < 512 && 512 * row + a < ORBIT; a++)
+          if (`GCTP_TB_MAP_RAM(row, col).mem[a] !== bg_map[512*row+a][8*col+:8])
+            preload_mismatches++;
+      end
+    end
+  end
+
+  // The load waits for two edges of the reset, so that a write the random start state may still
+  // carry out at the first edge cannot land on the image.
+  task automatic preload_tables();
+    if (rst_n !== 1'b0) $fatal(1, "the tables are loaded through the back door only in reset");
+    repeat (2) @(posedge clk);
+    -> preload_request;
+    for (int t = 0; t < TERMS; t++)
+      for (int w = 0; w < 32; w++)
+        $fdisplay(stim_fd, "LOAD %0d %05h %08h", cycle, TabTermTable + 4 * (32 * t + w),
+                  32'(term_tab[t][8*w+:8]));
+    for (int n = 0; n < ORBIT; n++)
+      $fdisplay(stim_fd, "LOAD %0d %05h %08h", cycle, TabBunchGroup + 4 * n, 32'(bg_map[n]));
+    tables_preloaded = 1;
+  endtask
+
+  // Every word is read back after some reset cycles: the RAMs must keep the image through reset.
+  task automatic check_preload();
+    preload_mismatches = 0;
+    -> preload_check;
+    @(posedge clk);
+    if (preload_mismatches != 0)
+      tb_error($sformatf("%0d words of the back-door table load not in the RAMs at reset release",
+                         preload_mismatches));
+  endtask
+
+  // Brings the core up with the image built so far: its RAM tables through the back door, the
+  // rest by the next load. The scenario calls image_clear() before it builds the image.
+  task automatic bring_up_preloaded();
+    u_beam.start(ORBIT - 120);
+    u_sources.set_busy('0);
+    u_sources.set_cal('0);
+    preload_tables();
+    repeat (18) @(posedge clk);
+    check_preload();
+    rst_n <= 1;
+    ref_rst_n <= 1;
+    $fdisplay(stim_fd, "RST %0d 1", cycle + 1);
+    $fdisplay(stim_fd, "REFRST %0d 1", cycle + 1);
+    u_monitor.enabled = 1;
+    repeat (40) @(posedge clk);
+    host.write(RegBcrCtrl, 32'h0001_0000);
+  endtask
+
+  // Enables of unused items are not written: a core reset clears them in both banks.
+  task automatic push_used_items();
+    for (int i = 0; i < ITEMS; i++)
+      if (item_en[i] != 0) begin
+        push(TabItemEnable + 4 * i, item_en[i]);
+        push(TabItemTerms + 4 * i, item_terms[i]);
+        push(TabItemBgmask + 4 * i, item_bg[i]);
+        push(TabItemOutput + 4 * i, item_out[i]);
+      end
+  endtask
+
+  // The first load after a back-door start writes the rest of the image at full rate and leaves
+  // the RAM groups unarmed, so that bank 0 stays active.
+  task automatic load_preloaded(int groups);
+    groups &= ~GrpPreloaded;
+    push_groups(groups & ~GrpItem);
+    if (groups & GrpItem) push_used_items();
+    issue(0, 1);
+    tables_preloaded = 0;
+    swap(groups);
+    writes_issued.delete();
   endtask
 
   task automatic finish();
@@ -719,11 +870,36 @@ module tb;
     $finish;
   endtask
 
+  // SCENARIOS
+  // Every scenario runs in a class of its own, so that Verilator builds each into its own
+  // coroutine and source files instead of one coroutine for the whole suite, which the C++
+  // compiler cannot optimize. `GCTP_SCENARIO(NAME) follows the task scenario_NAME() and registers
+  // it under NAME for +scenario=NAME.
+  virtual class gctp_scenario;
+    pure virtual task run();
+  endclass
+
+  gctp_scenario scenarios[string];
+
+`define GCTP_SCENARIO(NAME) \
+  class scenario_``NAME``_c extends gctp_scenario; \
+    virtual task run(); \
+      scenario_``NAME``(); \
+    endtask \
+  endclass \
+  initial begin \
+    scenario_``NAME``_c object; \
+    object = new(); \
+    scenarios[`"NAME`"] = object; \
+  end
+
   `include "tb_scenarios.svh"
 `ifdef GCTP_STANDALONE
   `include "tb_standalone.svh"
+  `include "tb_release_standalone.svh"
 `else
   `include "tb_periphery.svh"
+  `include "tb_release.svh"
 `endif
 
   // MAIN
@@ -742,8 +918,12 @@ module tb;
 `ifdef GCTP_STANDALONE
     u_upstream.log_start();
 `endif
+
+    // The scenarios register at time zero, before this block looks them up.
+    #0;
+    if (!scenarios.exists(scenario)) $fatal(1, "unknown scenario %s", scenario);
     fork
-      run_scenario(scenario);
+      scenarios[scenario].run();
       begin
         wait (cycle > limit);
         $fatal(1, "scenario %s did not finish in %0d cycles", scenario, limit);

@@ -95,7 +95,7 @@ task automatic write_now(logic [19:0] addr, logic [31:0] data);
   bit keep;
   keep = u_axil.random_delays;
   u_axil.random_delays = 0;
-  u_axil.write(addr, data);
+  host.write(addr, data);
   u_axil.random_delays = keep;
 endtask
 
@@ -153,8 +153,8 @@ task automatic check_frequency(string what);
   edges = 2.0 * gate * clk_half_period / 1.0ns;
   low   = $rtoi($floor(edges)) - 1;
   high  = $rtoi($ceil(edges)) + 1;
-  u_axil.read(RegFreqStatus, status);
-  u_axil.read(RegFreqCount, count);
+  host.read(RegFreqStatus, status);
+  host.read(RegFreqCount, count);
   bunch_mhz = 1000.0 / (20.0 * clk_half_period / 1.0ns);
   $display("frequency meter, %s: bunch clock %.4f MHz, gate %0d, expected %.2f counts, read %0d",
            what, bunch_mhz, gate, edges, count);
@@ -167,27 +167,20 @@ endtask
 task automatic read_ro_status(int times = 1);
   logic [31:0] value;
   repeat (times) begin
-    u_axil.read(RegRoStatus, value);
+    host.read(RegRoStatus, value);
     if (value[4:0] > 16 || value[14:8] > 80)
       tb_error($sformatf("RO_STATUS 0x%05h out of range", value));
   end
-endtask
-
-// Enables of unused items are not written: a core reset clears them in both banks.
-task automatic push_used_items();
-  for (int i = 0; i < ITEMS; i++)
-    if (item_en[i] != 0) begin
-      push(TabItemEnable + 4 * i, item_en[i]);
-      push(TabItemTerms + 4 * i, item_terms[i]);
-      push(TabItemBgmask + 4 * i, item_bg[i]);
-      push(TabItemOutput + 4 * i, item_out[i]);
-    end
 endtask
 
 // Writes the groups in `written` at full rate and swaps every group in `groups`. After a core
 // reset the shadow banks still hold the tables of the last load, so only the registers, items
 // and prescales need writing again.
 task automatic quick_load(int groups, int written = GrpAll);
+  if (tables_preloaded) begin
+    load_preloaded(groups);
+    return;
+  end
   written &= groups;
   push_groups(written & ~GrpItem);
   if (written & GrpItem) push_used_items();
@@ -223,20 +216,21 @@ endtask
 
 task automatic scenario_readout_backpressure();
   logic [31:0] value;
-  bring_up();
+  image_clear();
   all_links(5);
   readout_menu();
   for (int q = 0; q < 3; q++) part_ctrl[q] = 1;  // partition 3 has no readout busy
   ro_ctrl_image = 1 | 32'hF0;
   u_records.ready_mode = ReadyRandom;
   u_records.ready_percent = 75;
+  bring_up_preloaded();
   load_readout(GrpAll);
 
   // random TREADY
   for (int n = 0; n < 8; n++) begin
     wait_cycles($urandom_range(3000, 500));
     read_ro_status();
-    if (n % 4 == 3) u_axil.read(RegStatus, value);
+    if (n % 4 == 3) host.read(RegStatus, value);
   end
 
   // long stretches of TREADY low
@@ -244,10 +238,10 @@ task automatic scenario_readout_backpressure();
   for (int n = 0; n < 12; n++) begin
     wait_cycles($urandom_range(4000, 300));
     read_ro_status(2);
-    u_axil.read(RegStatus, value);
+    host.read(RegStatus, value);
     if (n % 4 == 3) begin
-      u_axil.write(RegStatus, 32'h80);
-      u_axil.read(RegStatus, value);
+      host.write(RegStatus, 32'h80);
+      host.read(RegStatus, value);
     end
   end
 
@@ -259,15 +253,16 @@ task automatic scenario_readout_backpressure();
   for (int n = 0; n < 6; n++) begin
     wait_cycles($urandom_range(3000, 500));
     read_ro_status();
-    u_axil.read(RegStatus, value);
+    host.read(RegStatus, value);
   end
   drain_records();
-  u_axil.read(RegStatus, value);
+  host.read(RegStatus, value);
 endtask
+`GCTP_SCENARIO(readout_backpressure)
 
 // Four partitions fire on one crossing, every third crossing, with overlapping windows.
 task automatic scenario_readout_overlap();
-  bring_up();
+  image_clear();
   all_links(3);
   for (int q = 0; q < PARTS; q++) begin
     image_wire_term(q, PgenInput);
@@ -281,6 +276,7 @@ task automatic scenario_readout_overlap();
   ports_round_robin();
   ro_ctrl_image = 2 | 32'hF0;
   u_records.ready_mode = ReadyHigh;
+  bring_up_preloaded();
   load_readout(GrpAll);
   for (int n = 0; n < 10; n++) begin
     wait_cycles($urandom_range(3000, 200));
@@ -299,11 +295,12 @@ task automatic scenario_readout_overlap();
   end
   drain_records();
 endtask
+`GCTP_SCENARIO(readout_overlap)
 
 // L1As just before and just after each boundary, with the window changed at the boundary.
 task automatic scenario_readout_window_change();
   int windows[4] = '{0, 1, 3, 2};
-  bring_up();
+  image_clear();
   all_links(0);
   image_wire_term(0, PgenInput);
   image_wire_term(1, PgenInput + 1);
@@ -318,6 +315,7 @@ task automatic scenario_readout_window_change();
   ports_round_robin();
   ro_ctrl_image = 2 | 32'h70;
   u_records.ready_mode = ReadyHigh;
+  bring_up_preloaded();
   load_readout(GrpAll);
   for (int n = 0; n < 4; n++) begin
     wait_crossing(200);
@@ -329,16 +327,18 @@ task automatic scenario_readout_window_change();
   wait_crossing(200);
   drain_records();
 endtask
+`GCTP_SCENARIO(readout_window_change)
 
 // A core reset lands in the middle of a record, and later on a full queue.
 task automatic scenario_readout_core_reset();
   int waited;
-  bring_up();
+  image_clear();
   all_links(5);
   readout_menu();
   for (int q = 0; q < PARTS; q++) part_ctrl[q] = 1;
   ro_ctrl_image = 1 | 32'hF0;
   u_records.ready_mode = ReadyRandom;
+  bring_up_preloaded();
   load_readout(GrpAll);
   wait_cycles(8000);
   waited = 0;
@@ -350,20 +350,21 @@ task automatic scenario_readout_core_reset();
   read_ro_status();
 
   // After the reset the registers, items and prescales must be written again, and the first
-  // record is a new L1A.
-  u_axil.write(RegBcrCtrl, 32'h0001_0000);
-  load_readout(GrpAll, GrpItem | GrpPrescale);
+  // record is a new L1A. Bank 0 of the RAM tables is active again and still holds the image.
+  host.write(RegBcrCtrl, 32'h0001_0000);
+  load_readout(GrpAll & ~GrpPreloaded, GrpItem | GrpPrescale);
   u_records.ready_mode = ReadyLongLow;
   wait_cycles(12000);
   read_ro_status(2);
   core_reset($urandom_range(30, 2));
   read_ro_status();
-  u_axil.write(RegBcrCtrl, 32'h0001_0000);
+  host.write(RegBcrCtrl, 32'h0001_0000);
   u_records.ready_mode = ReadyRandom;
-  load_readout(GrpAll, GrpItem | GrpPrescale);
+  load_readout(GrpAll & ~GrpPreloaded, GrpItem | GrpPrescale);
   wait_cycles(8000);
   drain_records();
 endtask
+`GCTP_SCENARIO(readout_core_reset)
 
 // An L1A every 4 crossings with window 0, then every 16 with window 2, TREADY always high.
 task automatic measure_target(int window, int period);
@@ -382,7 +383,7 @@ task automatic measure_target(int window, int period);
 endtask
 
 task automatic scenario_readout_target();
-  bring_up();
+  image_clear();
   all_links(0);
   image_wire_term(0, PgenInput);
   image_item(0, 0, 0, 8'h01);
@@ -392,6 +393,7 @@ task automatic scenario_readout_target();
   ports_round_robin();
   ro_ctrl_image = 0 | 32'h10;
   u_records.ready_mode = ReadyHigh;
+  bring_up_preloaded();
   load_readout(GrpAll);
   measure_target(0, 4);
   pgen_period[0] = 16;
@@ -401,6 +403,7 @@ task automatic scenario_readout_target();
   write_timed(RegPartOndemand, 1);
   wait_cycles(500);
 endtask
+`GCTP_SCENARIO(readout_target)
 
 // CALIBRATION SCENARIOS
 // Each partition has one item on its calibration input.
@@ -418,13 +421,14 @@ task automatic scenario_cal_partitions();
   int requesters[4] = '{3, 20, 6, 3};
   logic [2:0] kinds[4] = '{3'd5, 3'd2, 3'd7, 3'd1};
   bit on[4];
-  bring_up();
+  image_clear();
   all_links(0);
   calibration_menu();
   set_port_partition(3, 0);
   set_port_partition(20, 1);
   cal_ctrl = 2 | 1 << 8;
   for (int n = 0; n < ORBIT; n++) bg_map[n][2] = (n % 37) == 5;
+  bring_up_preloaded();
   quick_load(GrpAll);
 
   // Requesters 3 and 20 raise and drop requests; requester 6 of partition 2 now and then.
@@ -441,15 +445,17 @@ task automatic scenario_cal_partitions();
   u_sources.set_cal('0);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(cal_partitions)
 
 // One requester holds its request through many calibration crossings.
 task automatic scenario_cal_held();
-  bring_up();
+  image_clear();
   all_links(0);
   calibration_menu();
   cal_ctrl   = 1 | 1 << 8;
   cal_enable = 32'hFFFF_EFFF;  // requester 12 is not enabled
   for (int n = 0; n < ORBIT; n++) bg_map[n][1] = (n >= 1000 && n < 1030) || (n >= 2500 && n < 2530);
+  bring_up_preloaded();
   quick_load(GrpAll);
 
   wait_crossing(900);
@@ -480,6 +486,7 @@ task automatic scenario_cal_held();
   u_sources.set_cal('0);
   wait_crossing(100);
 endtask
+`GCTP_SCENARIO(cal_held)
 
 // All 32 requesters at once, then turns and enables.
 task automatic request_all(int shift);
@@ -489,12 +496,13 @@ task automatic request_all(int shift);
 endtask
 
 task automatic scenario_cal_round_robin();
-  bring_up();
+  image_clear();
   all_links(0);
   calibration_menu();
   cal_ctrl = 4 | 1 << 8;
   cal_turn = 2 | 1 << 16;
   for (int n = 0; n < ORBIT; n++) bg_map[n][4] = (n >= 100 && n < 200) || (n >= 1800 && n < 1900);
+  bring_up_preloaded();
   quick_load(GrpAll);
 
   // modulus 2, turn 1: two full rounds in the orbit of the turn, no grant in the other
@@ -538,19 +546,21 @@ task automatic scenario_cal_round_robin();
   u_sources.set_cal('0);
   wait_crossing(100);
 endtask
+`GCTP_SCENARIO(cal_round_robin)
 
 // A re-lock at crossing 1850 of the calibration range, twice, so that the orbit before it is once
 // a calibration turn and once not. Requester 9 is valid for the first time on the event of the
 // re-lock crossing, which takes the flywheel's crossing number and orbit count.
 task automatic scenario_cal_relock();
-  bring_up();
+  image_clear();
   all_links(0);
   calibration_menu();
   cal_ctrl = 4 | 1 << 8;
   cal_turn = 2 | 1 << 16;
   for (int n = 0; n < ORBIT; n++) bg_map[n][4] = n >= 1800 && n < 1900;
+  bring_up_preloaded();
   quick_load(GrpAll);
-  u_axil.write(RegTimCtrl, 1);
+  host.write(RegTimCtrl, 1);
   for (int n = 0; n < 2; n++) begin
     wait_crossing(1847);
     u_sources.set_request(9, 3'(5 + n));
@@ -560,6 +570,7 @@ task automatic scenario_cal_relock();
   end
   wait_crossing(100);
 endtask
+`GCTP_SCENARIO(cal_relock)
 
 // MONITOR SCENARIOS
 task automatic scenario_mon_freq();
@@ -586,16 +597,16 @@ task automatic scenario_mon_freq();
 
   // a reference reset alone in the middle of a gate
   wait_inside_gate(2000, 3000);
-  u_axil.read(RegFreqCount, count_before);
+  host.read(RegFreqCount, count_before);
   ref_reset($urandom_range(12, 2));
-  u_axil.read(RegFreqStatus, value);
+  host.read(RegFreqStatus, value);
   if (value[0] !== 1'b0) tb_error("FREQ_STATUS.valid is 1 right after a reference reset");
-  u_axil.read(RegFreqCount, value);
+  host.read(RegFreqCount, value);
   if (value !== count_before) tb_error("FREQ_COUNT changed at a reference reset");
   wait_gate_ends(1);
-  u_axil.read(RegFreqStatus, value);
+  host.read(RegFreqStatus, value);
   if (value[0] !== 1'b0) tb_error("FREQ_STATUS.valid is 1 after the gate that saw the reset");
-  u_axil.read(RegFreqCount, value);
+  host.read(RegFreqCount, value);
   if (value !== count_before) tb_error("a gate that saw a reference reset changed FREQ_COUNT");
   wait_gate_ends(1);
   check_frequency("first gate after a reference reset");
@@ -604,12 +615,12 @@ task automatic scenario_mon_freq();
   set_core_clock(1.248ns);
   wait_inside_gate(3000, 3000);
   core_reset($urandom_range(30, 2));
-  u_axil.read(RegFreqCount, value);
+  host.read(RegFreqCount, value);
   if (value !== 0) tb_error("FREQ_COUNT is not zero after a core reset");
-  u_axil.read(RegFreqStatus, value);
+  host.read(RegFreqStatus, value);
   if (value[0] !== 1'b0) tb_error("FREQ_STATUS.valid is 1 after a core reset");
   wait_inside_gate(100, 200);
-  u_axil.read(RegFreqStatus, value);
+  host.read(RegFreqStatus, value);
   if (value[0] !== 1'b0) tb_error("FREQ_STATUS.valid is 1 in the first gate after a core reset");
   set_freq_gate(800);
   wait_gate_ends(1);
@@ -625,6 +636,7 @@ task automatic scenario_mon_freq();
     wait_cycles($urandom_range(40, 3));
   end
 endtask
+`GCTP_SCENARIO(mon_freq)
 
 // k < 0 leaves the values to the model; zero expects every port to read 0.
 task automatic read_busy_fractions(int count, int k, bit zero = 0);
@@ -632,7 +644,7 @@ task automatic read_busy_fractions(int count, int k, bit zero = 0);
     logic [31:0] value;
     int r;
     r = (n % 4 == 0) ? 24 + $urandom_range(7, 0) : $urandom_range(23, 0);
-    u_axil.read(RegBusyFraction + 4 * r, value);
+    host.read(RegBusyFraction + 4 * r, value);
     if (zero && value != 0)
       tb_error($sformatf("BUSY_FRACTION[%0d] is %0d before the first interval ended", r, value));
     if (!zero && k >= 0 && r >= 28 && value != (32'd1 << k))
@@ -665,7 +677,7 @@ task automatic scenario_mon_busy();
   // a re-lock does not restart the intervals
   set_busy_k(8);
   wait_interval_ends(2);
-  u_axil.write(RegTimCtrl, 1);
+  host.write(RegTimCtrl, 1);
   u_beam.pulse_at = 1000;
   read_busy_fractions(25, -1);
   wait_orbits(1);
@@ -683,20 +695,4 @@ task automatic scenario_mon_busy();
   wait_interval_ends(3);
   read_busy_fractions(10, 0);
 endtask
-
-task automatic run_periphery_scenario(string name);
-  case (name)
-    "readout_backpressure": scenario_readout_backpressure();
-    "readout_overlap": scenario_readout_overlap();
-    "readout_window_change": scenario_readout_window_change();
-    "readout_core_reset": scenario_readout_core_reset();
-    "readout_target": scenario_readout_target();
-    "cal_partitions": scenario_cal_partitions();
-    "cal_held": scenario_cal_held();
-    "cal_round_robin": scenario_cal_round_robin();
-    "cal_relock": scenario_cal_relock();
-    "mon_freq": scenario_mon_freq();
-    "mon_busy": scenario_mon_busy();
-    default: $fatal(1, "unknown scenario %s", name);
-  endcase
-endtask
+`GCTP_SCENARIO(mon_busy)

@@ -135,91 +135,98 @@ endtask
 // REGISTER ACCESS CHECKS
 task automatic register_checks();
   logic [31:0] value;
-  u_axil.read(RegId, value);
-  u_axil.read(RegBuild, value);
-  u_axil.write(RegScratch, $urandom());
-  u_axil.write(RegScratch, $urandom(), 4'($urandom_range(15, 0)));
-  u_axil.read(RegScratch, value);
-  u_axil.write_and_read(RegScratch, $urandom(), value);
-  u_axil.write(RegIrqMask, $urandom(), 4'b0011);
-  u_axil.read(RegIrqMask, value);
-  u_axil.write(RegLbOrbits, $urandom_range(3, 1));
-  u_axil.read(RegLbOrbits, value);
-  u_axil.write(RegEcrPeriod + 20'h10 * $urandom_range(3, 0), $urandom());
-  u_axil.read(RegEcrPeriod, value);
-  u_axil.read(RegEcrGuard + 20'h30, value);
-  u_axil.read(20'h00014, value);  // unmapped
-  u_axil.read(20'h0FFFC, value);
-  u_axil.read(20'h12000, value);  // beyond the terms
-  u_axil.read(20'h437B0, value);  // beyond the orbit
-  u_axil.read(20'h50000, value);  // pattern generator, stand-alone only
-  u_axil.write(20'h00014, $urandom());
-  u_axil.write(RegId, $urandom());
-  u_axil.write(RegOrbitNumber, $urandom());
-  u_axil.write(TabItemCut + 4 * $urandom_range(ITEMS - 1, 0), $urandom());
-  u_axil.read(RegAlignCfg + 20'h10 * $urandom_range(IN_PORTS - 1, 0), value);
-  u_axil.read(RegPartBucket + 20'h40 * $urandom_range(3, 0) + 4 * $urandom_range(3, 0), value);
-  u_axil.read(RegPortPartition + 4, value);
-  u_axil.read(RegCalTurn, value);
+  host.read(RegId, value);
+  host.read(RegBuild, value);
+  host.write(RegScratch, $urandom());
+  host.write(RegScratch, $urandom(), 4'($urandom_range(15, 0)));
+  host.read(RegScratch, value);
+  host.write_and_read(RegScratch, $urandom(), value);
+  host.write(RegIrqMask, $urandom(), 4'b0011);
+  host.read(RegIrqMask, value);
+  host.write(RegLbOrbits, $urandom_range(3, 1));
+  host.read(RegLbOrbits, value);
+  host.write(RegEcrPeriod + 20'h10 * $urandom_range(3, 0), $urandom());
+  host.read(RegEcrPeriod, value);
+  host.read(RegEcrGuard + 20'h30, value);
+  host.read(20'h00014, value);  // unmapped
+  host.read(20'h0FFFC, value);
+  host.read(20'h12000, value);  // beyond the terms
+  host.read(20'h437B0, value);  // beyond the orbit
+  host.read(20'h50000, value);  // pattern generator, stand-alone only
+  host.write(20'h00014, $urandom());
+  host.write(RegId, $urandom());
+  host.write(RegOrbitNumber, $urandom());
+  host.write(TabItemCut + 4 * $urandom_range(ITEMS - 1, 0), $urandom());
+  host.read(RegAlignCfg + 20'h10 * $urandom_range(IN_PORTS - 1, 0), value);
+  host.read(RegPartBucket + 20'h40 * $urandom_range(3, 0) + 4 * $urandom_range(3, 0), value);
+  host.read(RegPortPartition + 4, value);
+  host.read(RegCalTurn, value);
 
   // seeds and histogram selects read back as written, also after a swap
-  for (int n = 0; n < 3; n++) u_axil.read(RegPsSeed + 4 * $urandom_range(LANES - 1, 0), value);
-  u_axil.write(RegHistSel + 4 * $urandom_range(47, 0), $urandom());
-  for (int n = 0; n < 3; n++) u_axil.read(RegHistSel + 4 * $urandom_range(47, 0), value);
+  for (int n = 0; n < 3; n++) host.read(RegPsSeed + 4 * $urandom_range(LANES - 1, 0), value);
+  host.write(RegHistSel + 4 * $urandom_range(47, 0), $urandom());
+  for (int n = 0; n < 3; n++) host.read(RegHistSel + 4 * $urandom_range(47, 0), value);
 endtask
 
 task automatic status_checks();
   logic [31:0] value;
-  u_axil.read(RegOrbitNumber, value);
-  u_axil.read(RegLbNumber, value);
-  u_axil.read(RegLbStatus, value);
-  u_axil.read(RegTimStatus, value);
-  u_axil.read(RegEarlyOrbits, value);
-  u_axil.read(RegMissingOrbits, value);
-  u_axil.read(RegRelocks, value);
-  u_axil.read(RegCrossing, value);
-  for (int q = 0; q < PARTS; q++) u_axil.read(RegL1id + 20'h10 * q, value);
+  host.read(RegOrbitNumber, value);
+  host.read(RegLbNumber, value);
+  host.read(RegLbStatus, value);
+  host.read(RegTimStatus, value);
+  host.read(RegEarlyOrbits, value);
+  host.read(RegMissingOrbits, value);
+  host.read(RegRelocks, value);
+  host.read(RegCrossing, value);
+  for (int q = 0; q < PARTS; q++) host.read(RegL1id + 20'h10 * q, value);
 endtask
 
 task automatic align_error_checks();
   logic [31:0] value;
   for (int p = 0; p < IN_PORTS; p++) begin
-    u_axil.read(RegAlignErrors0 + 20'h10 * p, value);
-    u_axil.read(RegAlignErrors1 + 20'h10 * p, value);
+    host.read(RegAlignErrors0 + 20'h10 * p, value);
+    host.read(RegAlignErrors1 + 20'h10 * p, value);
   end
 endtask
 
 // Reads the sticky flags and the aligner counters, clears some flags and reads them again.
 task automatic flag_checks(logic [31:0] status_clear, logic [31:0] errflags_clear);
   logic [31:0] value;
-  u_axil.read(RegStatus, value);
-  u_axil.read(RegAlignErrflags, value);
+  host.read(RegStatus, value);
+  host.read(RegAlignErrflags, value);
   align_error_checks();
-  u_axil.write(RegStatus, status_clear);
-  u_axil.write(RegAlignErrflags, errflags_clear);
-  u_axil.read(RegStatus, value);
-  u_axil.read(RegAlignErrflags, value);
+  host.write(RegStatus, status_clear);
+  host.write(RegAlignErrflags, errflags_clear);
+  host.read(RegStatus, value);
+  host.read(RegAlignErrflags, value);
 endtask
 
 // One access of a kind the hold window holds: a seed, a histogram select, a map word, a table read.
 task automatic held_kind_access(int kind);
   logic [31:0] value;
   case (kind % 4)
-    0: u_axil.write(RegPsSeed + 4 * $urandom_range(LANES - 1, 0), $urandom());
-    1: u_axil.write(RegHistSel + 4 * $urandom_range(47, 0), $urandom());
-    2: u_axil.write(TabBunchGroup + 4 * $urandom_range(ORBIT - 1, 0), $urandom());
-    default: u_axil.read(TabItemEnable + 4 * $urandom_range(ITEMS - 1, 0), value);
+    0: host.write(RegPsSeed + 4 * $urandom_range(LANES - 1, 0), $urandom());
+    1: host.write(RegHistSel + 4 * $urandom_range(47, 0), $urandom());
+    2: host.write(TabBunchGroup + 4 * $urandom_range(ORBIT - 1, 0), $urandom());
+    default: host.read(TabItemEnable + 4 * $urandom_range(ITEMS - 1, 0), value);
   endcase
 endtask
 
-// Accesses back to back across the start and the end of the hold window, at a random phase.
+// Accesses back to back across the start and the end of the hold window, at a random phase. The
+// first access at the end is taken in two cycles after its phase, so inside crossing 5 at the
+// latest, and the ones after it meet the end of the window. The random bus delays are off to keep
+// that timing.
 task automatic window_edge_accesses(int orbits);
+  bit keep;
+  keep = u_axil.random_delays;
+  u_axil.random_delays = 0;
   for (int n = 0; n < orbits; n++) begin
     wait_crossing(ORBIT - 5, $urandom_range(9, 0));
     for (int k = 0; k < 4; k++) held_kind_access(k);
-    wait_crossing(5, $urandom_range(9, 0));
+    wait_crossing(5, $urandom_range(7, 0));
     for (int k = 0; k < 3; k++) held_kind_access(k + 1);
   end
+  u_axil.random_delays = keep;
 endtask
 
 task automatic link_errors(int rate);
@@ -229,10 +236,14 @@ task automatic link_errors(int rate);
   u_beam.overrun_rate = rate;
 endtask
 
+`ifndef GCTP_STANDALONE
 // SCENARIOS
+// Scenarios that test host table writes (swap_all, shadow_rewrite, late_release, sa_random) start
+// with bring_up() and write every table through the control port. The others build their image
+// first and start with bring_up_preloaded(), which puts the RAM tables in through the back door.
 task automatic scenario_latency();
   // Item i is the AND of terms i mod 32 and 32 + i div 32; each term reads one input.
-  bring_up();
+  image_clear();
   all_links(5);
   for (int t = 0; t < 64; t++) image_wire_term(t, (t * 6) % 384);
   for (int i = 0; i < ITEMS; i++) begin
@@ -242,6 +253,7 @@ task automatic scenario_latency();
   for (int p = 0; p < IN_PORTS; p++)
     align_cfg[p] = $urandom_range(63, 0) | $urandom_range(ORBIT - 1, 0) << 8;
   for (int r = 0; r < TW_PORTS; r++) set_port_partition(r, $urandom_range(3, 0));
+  bring_up_preloaded();
   load(GrpAll);
   wait_orbits(1);
 
@@ -262,9 +274,10 @@ task automatic scenario_latency();
   load(GrpRegs | GrpItem);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(latency)
 
 task automatic scenario_bunch_groups();
-  bring_up();
+  image_clear();
   all_links(1);
   u_beam.mode[0] = ModeOnes;
   image_wire_term(0, 0);
@@ -286,16 +299,18 @@ task automatic scenario_bunch_groups();
     bg_map[n][15] = (n == 0 || n == 1 || n == ORBIT - 1);
   end
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
   wait_orbits(1);
   for (int n = 0; n < ORBIT; n++) bg_map[n] = ~bg_map[n];
   load(GrpBunchGroup);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(bunch_groups)
 
 task automatic scenario_prescale();
   int values[8] = '{256, 384, 1856, 256000, 128, 257, 2560, 0};
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   image_wire_term(0, 0);
@@ -308,18 +323,21 @@ task automatic scenario_prescale();
   ps_seed[17] = 0;
   ps_seed[18] = 0;
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
   wait_orbits(2);
 endtask
+`GCTP_SCENARIO(prescale)
 
 task automatic scenario_prescale_switch();
   int sets[3][4] = '{'{384, 256, 1856, 2560}, '{1000, 256000, 257, 300}, '{256, 700, 384, 512}};
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(4);
   for (int q = 0; q < PARTS; q++) for (int n = 0; n < 4; n++) item_mode[q*64+n] = n % 2;
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
   for (int s = 0; s < 3; s++) begin
     wait_cycles($urandom_range(20000, 1000));
@@ -333,9 +351,10 @@ task automatic scenario_prescale_switch();
   end
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(prescale_switch)
 
 task automatic scenario_deadtime();
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(2);
@@ -344,6 +363,7 @@ task automatic scenario_deadtime();
   part_deadtime[2] = 65535;
   part_deadtime[3] = 5;
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
   wait_orbits(1);
   part_deadtime[3] = 1;
@@ -351,9 +371,10 @@ task automatic scenario_deadtime();
   load(GrpRegs);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(deadtime)
 
 task automatic scenario_buckets();
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(1);
@@ -365,16 +386,18 @@ task automatic scenario_buckets();
   part_bucket[1][0] = 32 | 65535 << 16;  // not selected
   for (int q = 0; q < PARTS; q++) part_ctrl[q] = 1 << (4 + q);
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
   wait_orbits(2);
   part_ctrl[0] = 3 << 4;  // a second bucket joins, tokens kept
   load(GrpRegs);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(buckets)
 
 // Dead-time and bucket windows of 65,535 crossings, run until they end (about 18.4 orbits).
 task automatic scenario_long_windows();
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(1);
@@ -387,12 +410,14 @@ task automatic scenario_long_windows();
   part_ctrl[2] = 1 << 7;
   part_ctrl[3] = 1 << 5;
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll, 0, 1);
   wait_orbits(20);
 endtask
+`GCTP_SCENARIO(long_windows)
 
 task automatic scenario_busy_mask();
-  bring_up();
+  image_clear();
   all_links(2);
   u_beam.mode[0] = ModeOnes;
   always_on_items(1);
@@ -403,6 +428,7 @@ task automatic scenario_busy_mask();
   ports_round_robin();
   u_sources.busy_random_mask = '1;
   u_sources.busy_rate = 20000;
+  bring_up_preloaded();
   load(GrpAll);
   wait_orbits(1);
   part_busy[3] = 32'h8000_0001;
@@ -410,15 +436,17 @@ task automatic scenario_busy_mask();
   load(GrpRegs);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(busy_mask)
 
 task automatic scenario_busy_edge();
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(1);
   part_busy[0] = 32'h1;
   part_busy[1] = 32'h2;
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
   for (int n = 0; n < 120; n++) begin
     int phase, length;
@@ -431,21 +459,23 @@ task automatic scenario_busy_edge();
   end
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(busy_edge)
 
 task automatic scenario_ecr_guard();
   logic [31:0] value;
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(1);
   for (int q = 0; q < 3; q++) part_ctrl[q] = 1 << 2;
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
-  u_axil.write(RegEcrGuard, 5 | 7 << 8);
-  u_axil.write(RegEcrPeriod, 1);
-  u_axil.write(RegEcrGuard + 20'h10, 3 | 4 << 8);
-  u_axil.write(RegEcrGuard + 20'h20, 10 | 255 << 8);
-  u_axil.write(RegEcrPeriod + 20'h20, 2);
+  host.write(RegEcrGuard, 5 | 7 << 8);
+  host.write(RegEcrPeriod, 1);
+  host.write(RegEcrGuard + 20'h10, 3 | 4 << 8);
+  host.write(RegEcrGuard + 20'h20, 10 | 255 << 8);
+  host.write(RegEcrPeriod + 20'h20, 2);
   wait_crossing(1000);
   write_timed(RegEcrCtrl, 100 | 1 << 16);
   write_timed(RegEcrCtrl + 20'h20, 3400 | 1 << 16);
@@ -453,7 +483,7 @@ task automatic scenario_ecr_guard();
   for (int o = 0; o < 3; o++) begin
     wait_crossing(90);
     for (int n = 0; n < 6; n++) begin
-      for (int q = 0; q < PARTS; q++) u_axil.read(RegL1id + 20'h10 * q, value);
+      for (int q = 0; q < PARTS; q++) host.read(RegL1id + 20'h10 * q, value);
     end
     wait_crossing(1500);
     write_timed(RegEcrCtrl + 20'h10, 2 | 1 << 17);
@@ -462,45 +492,49 @@ task automatic scenario_ecr_guard();
   write_timed(RegEcrCtrl, 0);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(ecr_guard)
 
 task automatic scenario_l1a_ecr_boundary();
   logic [31:0] value;
-  bring_up();
+  image_clear();
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(1);
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
-  u_axil.write(RegLbOrbits, 1);
-  u_axil.write(RegLbCtrl, 1);
+  host.write(RegLbOrbits, 1);
+  host.write(RegLbCtrl, 1);
   for (int q = 0; q < PARTS; q++) begin
-    u_axil.write(RegEcrPeriod + 20'h10 * q, 1);
+    host.write(RegEcrPeriod + 20'h10 * q, 1);
     write_timed(RegEcrCtrl + 20'h10 * q, 0 | 1 << 16);
   end
   for (int o = 0; o < 3; o++) begin
     for (int q = 0; q < PARTS; q++) item_out[q*64] = q | 4 | (o + 2) << 8;
     push_items();
     issue();
-    u_axil.write(RegLbArm, GrpItem);
+    host.write(RegLbArm, GrpItem);
     wait_crossing(100);
     status_checks();
     wait_crossing(2000);
   end
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(l1a_ecr_boundary)
 
 task automatic scenario_orbit_errors();
   logic [31:0] value;
-  bring_up();
+  image_clear();
   all_links(1);
   u_beam.mode[0] = ModeOnes;
   always_on_items(1);
   part_ctrl[0] = 1 << 1;
   part_ctrl[2] = 1 << 1;
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
-  u_axil.write(RegTimCtrl, 2);
-  u_axil.write(RegIrqMask, 32'h0FF);
+  host.write(RegTimCtrl, 2);
+  host.write(RegIrqMask, 32'h0FF);
   wait_crossing(100);
   flag_checks(32'h1FF, 32'hFFF);
 
@@ -510,10 +544,10 @@ task automatic scenario_orbit_errors();
   wait_crossing(1300);
   u_beam.stray_phase = 4;
   wait_crossing(1400);
-  u_axil.read(20'h0010C, value);
-  u_axil.write(RegIrqMask, 32'h0FE);
+  host.read(20'h0010C, value);
+  host.write(RegIrqMask, 32'h0FE);
   wait_cycles(200);
-  u_axil.write(RegIrqMask, 32'h0FF);
+  host.write(RegIrqMask, 32'h0FF);
   flag_checks(32'h001, 32'hFFF);
 
   // a missing pulse, then an early one
@@ -538,18 +572,19 @@ task automatic scenario_orbit_errors();
   flag_checks(32'h1FF, 32'hFFF);
 
   // an early pulse while a boundary is decided is not taken as a re-lock
-  u_axil.write(RegTimCtrl, 1);
-  u_axil.write(RegLbCtrl, 1);
+  host.write(RegTimCtrl, 1);
+  host.write(RegLbCtrl, 1);
   wait_crossing(1000);
   u_beam.early_at = (u_beam.pulse_at + ORBIT - 2) % ORBIT;
   wait_orbits(1);
   status_checks();
   flag_checks(32'h020, 32'hFFF);
-  u_axil.write(RegLbCtrl, 0);
+  host.write(RegLbCtrl, 0);
   wait_orbits(1);
   status_checks();
   flag_checks(32'h1FF, 32'hFFF);
 endtask
+`GCTP_SCENARIO(orbit_errors)
 
 task automatic scenario_swap_all();
   bring_up();
@@ -563,6 +598,7 @@ task automatic scenario_swap_all();
   load(GrpAll, 0, 0, 20);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(swap_all)
 
 task automatic scenario_shadow_rewrite();
   bring_up();
@@ -586,8 +622,12 @@ task automatic scenario_shadow_rewrite();
   table_checks(30);
   window_edge_accesses(2);
   swap(GrpAll);
+
+  // the swap ends in the window, so this access is held
+  held_kind_access($urandom_range(3, 0));
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(shadow_rewrite)
 
 task automatic scenario_late_release();
   logic [31:0] value;
@@ -601,7 +641,7 @@ task automatic scenario_late_release();
   load(GrpAll);
   releaser_on = 0;
   wait_crossing(100);
-  u_axil.write(RegLbCmd, 2);
+  host.write(RegLbCmd, 2);
 
   // a swapped map opens a block that stays unreleased
   for (int n = 0; n < ORBIT; n++) bg_map[n] = 1 | (((n + 1) % 2) << 1);
@@ -614,25 +654,26 @@ task automatic scenario_late_release();
   push_bunch_groups();
   issue();
   wait_crossing(200);
-  u_axil.write(RegLbArm, GrpBunchGroup);
-  u_axil.write(RegLbCmd, 1);
-  u_axil.read(RegLbStatus, value);
+  host.write(RegLbArm, GrpBunchGroup);
+  host.write(RegLbCmd, 1);
+  host.read(RegLbStatus, value);
 
   // The release lands after the decision point, so the boundary waits one orbit.
   wait_crossing(ORBIT - 2, 5);
-  u_axil.write(RegLbCmd, 2);
-  u_axil.read(RegLbStatus, value);
+  host.write(RegLbCmd, 2);
+  host.read(RegLbStatus, value);
   wait_crossing(100);
-  u_axil.read(RegLbStatus, value);
+  host.read(RegLbStatus, value);
   status_checks();
   wait_orbits(2);
-  u_axil.read(RegLbStatus, value);
-  u_axil.write(RegLbCmd, 2);
+  host.read(RegLbStatus, value);
+  host.write(RegLbCmd, 2);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(late_release)
 
 task automatic scenario_aligner();
-  bring_up();
+  image_clear();
   all_links(2);
   for (int t = 0; t < 24; t++) image_wire_term(t, t * 16 + (t % 7));
   for (int t = 0; t < 24; t++) image_item(t * 8, t, t % 4, t);
@@ -641,8 +682,9 @@ task automatic scenario_aligner();
     if (p % 3 == 0) align_mask[p] = $urandom();
   end
   ports_round_robin();
+  bring_up_preloaded();
   load(GrpAll);
-  u_axil.write(RegIrqMask, 32'h010);
+  host.write(RegIrqMask, 32'h010);
   link_errors(1000);
 
   // The errors stop long enough for every word in the delay buffers to be presented, so the
@@ -664,10 +706,11 @@ task automatic scenario_aligner();
   wait_cycles(800);
   flag_checks(32'h1FF, 32'hFFF);
 endtask
+`GCTP_SCENARIO(aligner)
 
-task automatic scenario_random(bit calibration);
+task automatic random_run(bit calibration);
   int reconfigs;
-  bring_up();
+  image_clear();
   random_links(1);
   u_sources.busy_random_mask = $urandom();
   u_sources.busy_rate = 3000;
@@ -675,13 +718,14 @@ task automatic scenario_random(bit calibration);
   u_sources.cal_rate = 2000;
   random_image(48, 32);
   cal_ctrl = calibration ? cal_ctrl | 32'h100 : 0;  // calibration on in every image
+  bring_up_preloaded();
   load(GrpAll);
   register_checks();
-  u_axil.write(RegLbOrbits, $urandom_range(2, 1));
-  u_axil.write(RegLbCtrl, 1);
+  host.write(RegLbOrbits, $urandom_range(2, 1));
+  host.write(RegLbCtrl, 1);
   for (int q = 0; q < PARTS; q++) begin
-    u_axil.write(RegEcrGuard + 20'h10 * q, $urandom_range(16'hFFFF, 0));
-    u_axil.write(RegEcrPeriod + 20'h10 * q, $urandom_range(3, 0));
+    host.write(RegEcrGuard + 20'h10 * q, $urandom_range(16'hFFFF, 0));
+    host.write(RegEcrPeriod + 20'h10 * q, $urandom_range(3, 0));
     write_timed(RegEcrCtrl + 20'h10 * q, $urandom_range(ORBIT - 300, 0) | $urandom_range(1, 0
                 ) << 16);
   end
@@ -698,7 +742,7 @@ task automatic scenario_random(bit calibration);
     issue($urandom_range(1, 0), $urandom_range(1, 0));
     table_checks(10);
     writes_issued.delete();
-    u_axil.write(RegLbArm, groups);
+    host.write(RegLbArm, groups);
     fork
       begin
         wait_orbits(1);
@@ -728,16 +772,27 @@ task automatic scenario_random(bit calibration);
           core_reset($urandom_range(30, 2));
         end
       join
-      u_axil.write(RegBcrCtrl, 32'h0001_0000);
+      host.write(RegBcrCtrl, 32'h0001_0000);
       random_image(48, 32);
       cal_ctrl = calibration ? cal_ctrl | 32'h100 : 0;  // calibration on in every image
       load(GrpAll);
-      u_axil.write(RegLbCtrl, 1);
+      host.write(RegLbCtrl, 1);
       for (int q = 0; q < PARTS; q++) write_timed(RegEcrCtrl + 20'h10 * q, 5 | 1 << 16);
     end
     wait_orbits(1);
   end
 endtask
+
+task automatic scenario_random();
+  random_run(0);
+endtask
+`GCTP_SCENARIO(random)
+
+task automatic scenario_random_cal();
+  random_run(1);
+endtask
+`GCTP_SCENARIO(random_cal)
+`endif
 
 // COUNTING AND MONITORING
 localparam int Counters = 3568;
@@ -816,7 +871,7 @@ task automatic wait_boundary(int max_orbits);
   start = cycle;
   do begin
     wait_cycles(100);
-    u_axil.read(RegLbNumber, value);
+    host.read(RegLbNumber, value);
   end while (value == last_lb_number && cycle - start < longint'(max_orbits) * ORBIT * 10);
   if (value == last_lb_number) $display("testbench: no boundary in %0d orbits", max_orbits);
   last_lb_number = value;
@@ -831,12 +886,12 @@ task automatic wait_closed_ready();
   start = cycle;
   if (closed_irq) begin
     while (irq !== 1'b1 && cycle - start < 300 * 10) @(posedge clk);
-    u_axil.read(RegMonStatus, value);
-    u_axil.write(RegStatus, 1 << 9);
+    host.read(RegMonStatus, value);
+    host.write(RegStatus, 1 << 9);
   end else begin
     do begin
       wait_cycles(40);
-      u_axil.read(RegMonStatus, value);
+      host.read(RegMonStatus, value);
     end while (!value[0] && cycle - start < 300 * 10);
   end
   if (!value[0]) $display("testbench: MON_STATUS.closed_ready still 0 at cycle %0d", cycle);
@@ -844,13 +899,13 @@ endtask
 
 task automatic read_closed_counters();
   logic [63:0] data[$];
-  u_monitor.read_range(MonClosed, Counters, data);
+  host.read_range(MonClosed, Counters, data);
   foreach (data[k]) closed_counts[k] = data[k][47:0];
 endtask
 
 task automatic read_packed_histogram();
   logic [63:0] data[$];
-  u_monitor.read_range(MonPacked, 12 * ORBIT, data);
+  host.read_range(MonPacked, 12 * ORBIT, data);
   foreach (data[w])
     for (int j = 0; j < 4; j++) packed_bins[(w/12)*Channels+4*(w%12)+j] = data[w][16*j+:16];
 endtask
@@ -886,15 +941,15 @@ task automatic read_closed_block(bit full_bins, bit release_block = 1);
   logic [31:0] number, orbits, status;
   read_closed_counters();
   read_packed_histogram();
-  if (full_bins) u_monitor.read_range(MonHist, 24 * ORBIT, data);
-  u_monitor.read_burst(MonRecords, 1, 4'($urandom()));
+  if (full_bins) host.read_range(MonHist, 24 * ORBIT, data);
+  host.read_burst(MonRecords, 1, 4'($urandom()));
   number = u_monitor.last_data[0][31:0];
   orbits = u_monitor.last_data[1][31:0];
   if (u_monitor.last_data[1][63]) $display("testbench: no block record after a boundary");
   else log_factors(number, orbits);
-  u_axil.read(RegMonStatus, status);
+  host.read(RegMonStatus, status);
   blocks_read++;
-  if (release_block) u_axil.write(RegLbCmd, 2);
+  if (release_block) host.write(RegLbCmd, 2);
 endtask
 
 task automatic close_and_read(bit full_bins);
@@ -912,7 +967,7 @@ task automatic poll_open_set(int cycles, int first, int last);
   u_monitor.arvalid_delay_max = 0;
   start = cycle;
   while (cycle - start < cycles)
-    u_monitor.read_burst(MonOpen + 24'(8 * $urandom_range(last, first)), 0, 4'($urandom()));
+    host.read_burst(MonOpen + 24'(8 * $urandom_range(last, first)), 0, 4'($urandom()));
   u_monitor.rready_percent = keep_ready;
   u_monitor.arvalid_delay_max = keep_delay;
 endtask
@@ -923,15 +978,17 @@ task automatic reads_across_boundary();
   wait_crossing(ORBIT - 4, $urandom_range(9, 0));
   fork
     for (int n = 0; n < 6; n++) begin
-      u_monitor.read_burst(MonClosed + 24'(8 * (Counters - 40)), 39, 4'($urandom()));
-      u_monitor.read_burst(MonPacked + 24'(8 * 12 * $urandom_range(ORBIT - 20, 0)), 15, 4'(n));
+      host.read_burst(MonClosed + 24'(8 * (Counters - 40)), 39, 4'($urandom()));
+      host.read_burst(MonPacked + 24'(8 * 12 * $urandom_range(ORBIT - 20, 0)), 15, 4'(n));
     end
-    for (int n = 0; n < 12; n++) u_axil.read(RegMonStatus, value);
+    for (int n = 0; n < 12; n++) host.read(RegMonStatus, value);
   join
 endtask
 
-task automatic count_start(int gap_min = 300, int gap_max = 2000);
-  bring_up();
+`ifndef GCTP_STANDALONE
+// The image is built next, then bring_up_preloaded().
+task automatic count_setup(int gap_min = 300, int gap_max = 2000);
+  image_clear();
   releaser_on = 0;
   blocks_read = 0;
   last_lb_number = 0;
@@ -964,11 +1021,11 @@ task automatic count_random_reconfig();
   push_groups(groups);
   if (groups & GrpHistogram) push_hist_sel();
   issue($urandom_range(1, 0), $urandom_range(1, 0));
-  u_axil.write(RegLbArm, groups);
+  host.write(RegLbArm, groups);
 endtask
 
 task automatic scenario_count_random();
-  count_start(200, 1500);
+  count_setup(200, 1500);
   random_links(1);
   u_sources.busy_random_mask = $urandom();
   u_sources.busy_rate = 3000;
@@ -977,12 +1034,13 @@ task automatic scenario_count_random();
   lumi_items();
   for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
   lumi_channels();
+  bring_up_preloaded();
   count_load(GrpAll, 0);
-  u_axil.write(RegLbOrbits, $urandom_range(10, 2));
-  u_axil.write(RegLbCtrl, 1);
+  host.write(RegLbOrbits, $urandom_range(10, 2));
+  host.write(RegLbCtrl, 1);
   for (int q = 0; q < PARTS; q++) begin
-    u_axil.write(RegEcrGuard + 20'h10 * q, $urandom_range(16'h0F0F, 0));
-    u_axil.write(RegEcrPeriod + 20'h10 * q, $urandom_range(3, 0));
+    host.write(RegEcrGuard + 20'h10 * q, $urandom_range(16'h0F0F, 0));
+    host.write(RegEcrPeriod + 20'h10 * q, $urandom_range(3, 0));
     write_timed(RegEcrCtrl + 20'h10 * q, $urandom_range(ORBIT - 300, 0) | 1 << 16);
   end
   while (blocks_read < 6) begin
@@ -990,10 +1048,10 @@ task automatic scenario_count_random();
     u_monitor.rready_percent = $urandom_range(100, 50);
 
     // A new image goes into the shadow banks only once the last arm has been taken.
-    u_axil.read(RegLbArm, armed);
+    host.read(RegLbArm, armed);
     if (armed == 0 && $urandom_range(2, 0) == 0) count_random_reconfig();
-    u_axil.write(RegLbOrbits, $urandom_range(10, 2));
-    if ($urandom_range(1, 0) == 0) u_axil.write(RegLbCmd, 1);
+    host.write(RegLbOrbits, $urandom_range(10, 2));
+    if ($urandom_range(1, 0) == 0) host.write(RegLbCmd, 1);
     fork
       wait_boundary(14);
       begin
@@ -1006,7 +1064,7 @@ task automatic scenario_count_random();
             1:
             write_timed(RegEcrCtrl + 20'h10 * $urandom_range(3, 0), $urandom_range(ORBIT, 0
                         ) | $urandom_range(1, 0) << 16 | 1 << 17);
-            2: if ($urandom_range(2, 0) == 0) u_axil.write(RegLbCmd, 1);
+            2: if ($urandom_range(2, 0) == 0) host.write(RegLbCmd, 1);
             default: poll_open_set(300, 0, Counters + 8);
           endcase
         end
@@ -1015,16 +1073,17 @@ task automatic scenario_count_random();
     wait fork;
     close_and_read(0);
   end
-  u_axil.write(RegLbCtrl, 0);
+  host.write(RegLbCtrl, 0);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(count_random)
 
 // Items that fire on every crossing, with their counters last in the flush order: item 1023
 // (TBP, TAP and TAV 1023, 2047 and 3071), busy input 31 (3503) and partitions 2 and 3 (3536 to
 // 3567). Blocks end by software close commands with early, late and racing releases.
 task automatic scenario_count_flush();
   logic [31:0] value;
-  count_start(400, 2500);
+  count_setup(400, 2500);
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   image_wire_term(0, 0);
@@ -1044,15 +1103,16 @@ task automatic scenario_count_flush();
   hist_sel[6] = hist_select(HistTav, 1019);
   hist_sel[7] = hist_select(HistVeto, 1, 4);
   for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
+  bring_up_preloaded();
   u_sources.set_busy(32'h8000_0000);
-  for (int q = 0; q < PARTS; q++) u_axil.write(RegEcrPeriod + 20'h10 * q, 1);
+  for (int q = 0; q < PARTS; q++) host.write(RegEcrPeriod + 20'h10 * q, 1);
   for (int q = 0; q < PARTS; q++) write_timed(RegEcrCtrl + 20'h10 * q, 0 | 1 << 16);
 
   // Block 0 holds inputs and busy 31 from the bring-up, block 1 the items for a few orbits. The
   // open reads right after the next boundary must show neither.
   count_load(GrpAll, 0);
   wait_orbits(1);
-  u_axil.write(RegLbCmd, 1);
+  host.write(RegLbCmd, 1);
   wait_boundary(4);
   poll_open_set(300, Counters - 65, Counters - 1);
   poll_open_set(100, 3072, 3072);
@@ -1062,39 +1122,40 @@ task automatic scenario_count_flush();
   read_closed_block(1, 0);
 
   // A late release: the due block waits one orbit while open reads run back to back.
-  u_axil.write(RegLbCmd, 1);
+  host.write(RegLbCmd, 1);
   wait_crossing(ORBIT - 2, 5);
-  u_axil.write(RegLbCmd, 2);
-  u_axil.read(RegLbStatus, value);
+  host.write(RegLbCmd, 2);
+  host.read(RegLbStatus, value);
   poll_open_set(ORBIT * 10 - 500, Counters - 16, Counters - 1);
   wait_boundary(3);
 
   // A release written while the drain runs; the next boundary still waits for the drain.
-  u_axil.write(RegLbCmd, 2);
-  u_axil.read(RegLbStatus, value);
-  u_axil.read(RegMonStatus, value);
+  host.write(RegLbCmd, 2);
+  host.read(RegLbStatus, value);
+  host.read(RegMonStatus, value);
   wait_closed_ready();
   read_closed_block(0, 0);
 
   // HIST_SEL rewritten without an arm: the next block keeps the old selection.
-  for (int c = 8; c < Channels; c++) u_axil.write(RegHistSel + 4 * c, random_hist_select());
-  u_axil.write(RegLbCmd, 1);
+  for (int c = 8; c < Channels; c++) host.write(RegHistSel + 4 * c, random_hist_select());
+  host.write(RegLbCmd, 1);
   reads_across_boundary();
   wait_boundary(3);
   close_and_read(0);
 
   // ... and armed: the block after it takes the new one.
-  for (int c = 8; c < Channels; c++) u_axil.write(RegHistSel + 4 * c, random_hist_select());
-  u_axil.write(RegLbArm, GrpHistogram);
-  u_axil.write(RegLbCmd, 1);
+  for (int c = 8; c < Channels; c++) host.write(RegHistSel + 4 * c, random_hist_select());
+  host.write(RegLbArm, GrpHistogram);
+  host.write(RegLbCmd, 1);
   wait_boundary(3);
   close_and_read(0);
-  u_axil.write(RegLbCmd, 1);
+  host.write(RegLbCmd, 1);
   reads_across_boundary();
   wait_boundary(3);
   close_and_read(0);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(count_flush)
 
 // Orbit errors inside blocks, a re-lock in the first orbit of a block and a core reset inside a
 // block, with one-orbit automatic blocks that wait for software to read them.
@@ -1118,12 +1179,13 @@ task automatic count_errors_setup();
 endtask
 
 task automatic scenario_count_orbit_errors();
-  count_start(600, 3000);
+  count_setup(600, 3000);
   closed_irq = 1;
-  u_axil.write(RegIrqMask, 1 << 9);
   count_errors_setup();
+  bring_up_preloaded();
+  host.write(RegIrqMask, 1 << 9);
   count_load(GrpAll, 0);
-  u_axil.write(RegLbCtrl, 1);
+  host.write(RegLbCtrl, 1);
 
   // an early pulse and a missing one, each inside a block
   u_beam.early_at = (u_beam.pulse_at + 1500) % ORBIT;
@@ -1134,7 +1196,7 @@ task automatic scenario_count_orbit_errors();
   close_and_read(0);
 
   // the pulse moves to crossing 2000 of the first orbit of a block: a re-lock at once
-  u_axil.write(RegTimCtrl, 1);
+  host.write(RegTimCtrl, 1);
   wait_boundary(4);
   u_beam.pulse_at = (u_beam.pulse_at + 2000) % ORBIT;
   close_and_read(1);
@@ -1144,21 +1206,23 @@ task automatic scenario_count_orbit_errors();
   // a core reset inside a block, then the same configuration again
   wait_crossing(1200);
   core_reset($urandom_range(30, 2));
-  u_axil.write(RegBcrCtrl, 32'h0001_0000);
-  u_axil.write(RegIrqMask, 1 << 9);
-  u_axil.write(RegTimCtrl, 1);
+  tables_preloaded = 1;  // bank 0 of the RAM tables still holds the back-door image
+  host.write(RegBcrCtrl, 32'h0001_0000);
+  host.write(RegIrqMask, 1 << 9);
+  host.write(RegTimCtrl, 1);
   count_load(GrpAll, 0);
-  u_axil.write(RegLbCtrl, 1);
+  host.write(RegLbCtrl, 1);
   wait_boundary(4);
   close_and_read(0);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(count_orbit_errors)
 
 // A prescale set switched at every boundary while items fire on every crossing, and busy edges
 // at every phase of the decision crossings of partitions 0 and 1.
 task automatic scenario_count_switch();
   int sets[3][4] = '{'{384, 256, 1856, 2560}, '{1000, 256000, 257, 300}, '{256, 700, 384, 512}};
-  count_start(500, 3000);
+  count_setup(500, 3000);
   all_links(0);
   u_beam.mode[0] = ModeOnes;
   always_on_items(4);
@@ -1173,6 +1237,7 @@ task automatic scenario_count_switch();
   hist_sel[22] = hist_select(HistVeto, 0, 1);
   hist_sel[23] = hist_select(HistVeto, 1, 127);
   for (int c = 24; c < Channels; c++) hist_sel[c] = random_hist_select();
+  bring_up_preloaded();
   count_load(GrpAll, 0);
   for (int s = 0; s < 3; s++) begin
     for (int q = 0; q < PARTS; q++)
@@ -1183,8 +1248,8 @@ task automatic scenario_count_switch();
     for (int l = 0; l < LANES; l++) ps_seed[l] = $urandom();
     push_prescales();
     issue();
-    u_axil.write(RegLbArm, GrpPrescale);
-    u_axil.write(RegLbCmd, 1);
+    host.write(RegLbArm, GrpPrescale);
+    host.write(RegLbCmd, 1);
     fork
       for (int n = 0; n < 40; n++) begin
         wait_crossing(300 + 60 * n, n % 10);
@@ -1198,35 +1263,5 @@ task automatic scenario_count_switch();
   end
   wait_orbits(1);
 endtask
-
-task automatic run_scenario(string name);
-  case (name)
-    "latency": scenario_latency();
-    "bunch_groups": scenario_bunch_groups();
-    "prescale": scenario_prescale();
-    "prescale_switch": scenario_prescale_switch();
-    "deadtime": scenario_deadtime();
-    "buckets": scenario_buckets();
-    "long_windows": scenario_long_windows();
-    "busy_mask": scenario_busy_mask();
-    "busy_edge": scenario_busy_edge();
-    "ecr_guard": scenario_ecr_guard();
-    "l1a_ecr_boundary": scenario_l1a_ecr_boundary();
-    "orbit_errors": scenario_orbit_errors();
-    "swap_all": scenario_swap_all();
-    "shadow_rewrite": scenario_shadow_rewrite();
-    "late_release": scenario_late_release();
-    "aligner": scenario_aligner();
-    "random": scenario_random(0);
-    "random_cal": scenario_random(1);
-    "count_random": scenario_count_random();
-    "count_flush": scenario_count_flush();
-    "count_orbit_errors": scenario_count_orbit_errors();
-    "count_switch": scenario_count_switch();
-`ifdef GCTP_STANDALONE
-    default: run_standalone_scenario(name);
-`else
-    default: run_periphery_scenario(name);
+`GCTP_SCENARIO(count_switch)
 `endif
-  endcase
-endtask

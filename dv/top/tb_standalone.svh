@@ -89,13 +89,7 @@ endtask
 // Registers, items and prescales again after a core reset; the other tables survive it.
 task automatic reload_after_reset(int groups);
   push_regs();
-  for (int i = 0; i < ITEMS; i++)
-    if (item_en[i] != 0) begin
-      push(TabItemEnable + 4 * i, item_en[i]);
-      push(TabItemTerms + 4 * i, item_terms[i]);
-      push(TabItemBgmask + 4 * i, item_bg[i]);
-      push(TabItemOutput + 4 * i, item_out[i]);
-    end
+  push_used_items();
   push_prescales();
   issue(0, 1);
   swap(groups);
@@ -104,42 +98,42 @@ endtask
 
 task automatic sa_register_checks();
   logic [31:0] value;
-  u_axil.read(RegBuild, value);
-  u_axil.read(RegSaCtrl, value);
-  u_axil.read(RegSaUpstream, value);
-  u_axil.read(RegSaBusyThresh, value);
-  u_axil.read(RegSaStatus, value);
-  u_axil.read(RegSaUpErrors, value);
-  u_axil.read(RegSaUpDropped, value);
-  u_axil.read(RegSaPatternCtrl, value);
-  u_axil.read(RegSaPatternRange, value);
-  u_axil.read(20'h00C18, value);  // unmapped inside the stand-alone range
-  u_axil.read(20'h00CFC, value);
-  u_axil.write(20'h00C28, $urandom());
-  u_axil.read(RegPortPartition + 4, value);  // ports 16 and up are absent
-  u_axil.read(RegPartCtrl + 20'h40, value);  // partition 1 is absent
-  u_axil.read(TabItemEnable + 4 * ITEMS, value);
-  u_axil.read(20'h52000, value);
-  u_axil.write(RegSaPatternRange, $urandom(), 4'($urandom_range(15, 1)));
-  u_axil.read(RegSaPatternRange, value);
-  u_axil.write(RegSaPatternRange, sa_pattern_range);
-  u_axil.read(RegRoStatus, value);
+  host.read(RegBuild, value);
+  host.read(RegSaCtrl, value);
+  host.read(RegSaUpstream, value);
+  host.read(RegSaBusyThresh, value);
+  host.read(RegSaStatus, value);
+  host.read(RegSaUpErrors, value);
+  host.read(RegSaUpDropped, value);
+  host.read(RegSaPatternCtrl, value);
+  host.read(RegSaPatternRange, value);
+  host.read(20'h00C18, value);  // unmapped inside the stand-alone range
+  host.read(20'h00CFC, value);
+  host.write(20'h00C28, $urandom());
+  host.read(RegPortPartition + 4, value);  // ports 16 and up are absent
+  host.read(RegPartCtrl + 20'h40, value);  // partition 1 is absent
+  host.read(TabItemEnable + 4 * ITEMS, value);
+  host.read(20'h52000, value);
+  host.write(RegSaPatternRange, $urandom(), 4'($urandom_range(15, 1)));
+  host.read(RegSaPatternRange, value);
+  host.write(RegSaPatternRange, sa_pattern_range);
+  host.read(RegRoStatus, value);
 endtask
 
 task automatic sa_status_checks();
   logic [31:0] value;
-  u_axil.read(RegSaStatus, value);
-  u_axil.read(RegSaUpErrors, value);
-  u_axil.read(RegSaUpDropped, value);
-  u_axil.read(RegTimStatus, value);
-  u_axil.read(RegRoStatus, value);
+  host.read(RegSaStatus, value);
+  host.read(RegSaUpErrors, value);
+  host.read(RegSaUpDropped, value);
+  host.read(RegTimStatus, value);
+  host.read(RegRoStatus, value);
 endtask
 
 task automatic sa_clear_flags();
   logic [31:0] value;
-  u_axil.write(RegSaStatus, 32'hF);
-  u_axil.read(RegSaStatus, value);
-  u_axil.write(RegStatus, 32'h3FF);
+  host.write(RegSaStatus, 32'hF);
+  host.read(RegSaStatus, value);
+  host.write(RegStatus, 32'h3FF);
 endtask
 
 // BRING-UP
@@ -147,6 +141,18 @@ endtask
 // so the bunch-group maps and the pattern are written then, and the beam starts after them.
 task automatic sa_bring_up();
   image_clear();
+  sa_release_resets();
+endtask
+
+// The image is built first, and its RAM tables go in through the back door.
+task automatic sa_bring_up_preloaded();
+  preload_tables();
+  @(posedge clk);
+  check_preload();
+  sa_release_resets();
+endtask
+
+task automatic sa_release_resets();
   u_sources.set_busy('0);
   u_sources.set_cal('0);
   repeat (20) @(posedge clk);
@@ -158,18 +164,22 @@ task automatic sa_bring_up();
 endtask
 
 task automatic sa_start_beam();
-  push_bunch_groups();
+  if (!tables_preloaded) push_bunch_groups();
   push_pattern();
   issue(0, 1);
   writes_issued.delete();
   u_beam.start(ORBIT - 120);
   u_monitor.enabled = 1;
   repeat (40) @(posedge clk);
-  u_axil.write(RegBcrCtrl, 32'h0001_0000);
+  host.write(RegBcrCtrl, 32'h0001_0000);
 endtask
 
 // The first swap takes every group, the maps and the pattern written before the beam included.
 task automatic sa_first_load(int checks = 0);
+  if (tables_preloaded && checks == 0) begin
+    load_preloaded(GrpAll);
+    return;
+  end
   push_groups(GrpAll & ~GrpBunchGroup);
   issue(0, 1);
   table_checks(checks);
@@ -177,8 +187,9 @@ task automatic sa_first_load(int checks = 0);
   writes_issued.delete();
 endtask
 
-task automatic sa_count_start();
-  sa_bring_up();
+// The image is built next, then sa_bring_up_preloaded().
+task automatic sa_count_setup();
+  image_clear();
   releaser_on = 0;
   blocks_read = 0;
   last_lb_number = 0;
@@ -224,7 +235,7 @@ task automatic wait_upstream_lock(int max_orbits = 3);
   start = cycle;
   do begin
     wait_cycles(2000);
-    u_axil.read(RegSaStatus, value);
+    host.read(RegSaStatus, value);
   end while (!value[9] && cycle - start < longint'(max_orbits) * ORBIT * 10);
   if (!value[9]) tb_error("the slave interface did not lock to the upstream processor");
 endtask
@@ -237,9 +248,9 @@ task automatic slave_setup(int bcr, int link_tw, int link_busy, int phase, int r
   u_upstream.l1a_rate = rate;
   u_upstream.deadtime = deadtime;
   upstream_start(phase);
-  u_axil.write(RegSaUpstream, bcr);
+  host.write(RegSaUpstream, bcr);
   sa_ctrl = 1;
-  u_axil.write(RegSaCtrl, 1);
+  host.write(RegSaCtrl, 1);
   $display("testbench: upstream B %0d, Lt %0d, Lb %0d, phase %0d, round trip %0d crossings", bcr,
            link_tw, link_busy, phase, round_trip());
 endtask
@@ -258,7 +269,7 @@ endtask
 // PATTERN GENERATOR IN LOCAL MODE
 task automatic scenario_sa_pattern();
   logic [31:0] value;
-  sa_bring_up();
+  image_clear();
   random_links(0);
   random_image(40, 24);
   sa_fix_image();
@@ -277,6 +288,7 @@ task automatic scenario_sa_pattern();
   sa_pattern_range = 100 | 37 << 16;
   u_records.ready_mode = ReadyRandom;
   u_records.ready_percent = 70;
+  sa_bring_up_preloaded();
   sa_start_beam();
   sa_first_load();
   sa_register_checks();
@@ -295,7 +307,7 @@ task automatic scenario_sa_pattern();
   wait_crossing(2500);
   swap(GrpRegs);
   writes_issued.delete();
-  u_axil.read(RegSaPatternCtrl, value);
+  host.read(RegSaPatternCtrl, value);
   wait_orbits(2);
 
   // disabled: the ports carry the aligner output again
@@ -334,6 +346,7 @@ task automatic scenario_sa_pattern();
   write_timed(RegPartOndemand, 1);
   wait_cycles(3000);
 endtask
+`GCTP_SCENARIO(sa_pattern)
 
 // LOCAL-MODE RANDOM REGRESSION
 task automatic sa_random_menu();
@@ -359,14 +372,14 @@ task automatic scenario_sa_random();
   sa_first_load(10);
 
   // The shadow pattern bank was never written; the register checks read its first word.
-  u_axil.write(TabPattern, $urandom());
+  host.write(TabPattern, $urandom());
   register_checks();
   sa_register_checks();
   last_lb_number = 1;
-  u_axil.write(RegLbOrbits, block_orbits());
-  u_axil.write(RegLbCtrl, 1);
-  u_axil.write(RegEcrGuard, $urandom_range(16'hFFFF, 0));
-  u_axil.write(RegEcrPeriod, $urandom_range(3, 0));
+  host.write(RegLbOrbits, block_orbits());
+  host.write(RegLbCtrl, 1);
+  host.write(RegEcrGuard, $urandom_range(16'hFFFF, 0));
+  host.write(RegEcrPeriod, $urandom_range(3, 0));
   write_timed(RegEcrCtrl, $urandom_range(ORBIT - 300, 0) | 1 << 16);
   for (int n = 0; n < (long_run ? 5 : 2); n++) begin
     int groups;
@@ -380,8 +393,8 @@ task automatic scenario_sa_random();
     issue($urandom_range(1, 0), $urandom_range(1, 0));
     table_checks(10);
     writes_issued.delete();
-    u_axil.write(RegLbArm, groups);
-    u_axil.write(RegLbOrbits, block_orbits());
+    host.write(RegLbArm, groups);
+    host.write(RegLbOrbits, block_orbits());
     fork
       begin
         wait_boundary(11);
@@ -405,11 +418,12 @@ task automatic scenario_sa_random();
     sa_status_checks();
     align_error_checks();
   end
-  u_axil.write(RegLbCtrl, 0);
+  host.write(RegLbCtrl, 0);
   write_timed(RegPartOndemand, 1);
   u_records.ready_mode = ReadyHigh;
   wait_cycles(3000);
 endtask
+`GCTP_SCENARIO(sa_random)
 
 // COUNTING AT THE STAND-ALONE SIZES
 task automatic sa_count_reconfig();
@@ -427,11 +441,11 @@ task automatic sa_count_reconfig();
   if (groups & GrpRegs) push_pattern();
   if (groups & GrpHistogram) push_hist_sel();
   issue($urandom_range(1, 0), $urandom_range(1, 0));
-  u_axil.write(RegLbArm, groups);
+  host.write(RegLbArm, groups);
 endtask
 
 task automatic scenario_sa_count_random();
-  sa_count_start();
+  sa_count_setup();
   random_links(1);
   u_sources.busy_random_mask = $urandom();
   u_sources.busy_rate = 3000;
@@ -441,20 +455,21 @@ task automatic scenario_sa_count_random();
   lumi_items();
   for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
   lumi_channels();
+  sa_bring_up_preloaded();
   sa_start_beam();
   sa_count_first_load();
-  u_axil.write(RegLbOrbits, block_orbits());
-  u_axil.write(RegLbCtrl, 1);
-  u_axil.write(RegEcrGuard, $urandom_range(16'h0F0F, 0));
-  u_axil.write(RegEcrPeriod, $urandom_range(3, 0));
+  host.write(RegLbOrbits, block_orbits());
+  host.write(RegLbCtrl, 1);
+  host.write(RegEcrGuard, $urandom_range(16'h0F0F, 0));
+  host.write(RegEcrPeriod, $urandom_range(3, 0));
   write_timed(RegEcrCtrl, $urandom_range(ORBIT - 300, 0) | 1 << 16);
   while (blocks_read < (long_run ? 7 : 3)) begin
     logic [31:0] armed;
     u_monitor.rready_percent = $urandom_range(100, 50);
-    u_axil.read(RegLbArm, armed);
+    host.read(RegLbArm, armed);
     if (armed == 0 && $urandom_range(1, 0) == 0) sa_count_reconfig();
-    u_axil.write(RegLbOrbits, block_orbits());
-    if ($urandom_range(2, 0) == 0) u_axil.write(RegLbCmd, 1);
+    host.write(RegLbOrbits, block_orbits());
+    if ($urandom_range(2, 0) == 0) host.write(RegLbCmd, 1);
     fork
       wait_boundary(14);
       begin
@@ -467,7 +482,7 @@ task automatic scenario_sa_count_random();
             1:
             write_timed(RegEcrCtrl, $urandom_range(ORBIT, 0) | $urandom_range(1, 0
                         ) << 16 | 1 << 17);
-            2: if ($urandom_range(2, 0) == 0) u_axil.write(RegLbCmd, 1);
+            2: if ($urandom_range(2, 0) == 0) host.write(RegLbCmd, 1);
             default: poll_open_set(300, 0, Counters + 8);
           endcase
         end
@@ -476,15 +491,16 @@ task automatic scenario_sa_count_random();
     wait fork;
     close_and_read(blocks_read == 2);
   end
-  u_axil.write(RegLbCtrl, 0);
+  host.write(RegLbCtrl, 0);
   wait_orbits(1);
 endtask
+`GCTP_SCENARIO(sa_count_random)
 
 // SLAVE MODE
 task automatic scenario_sa_slave();
   int bcr;
   bcr = ($urandom_range(3, 0) == 0) ? ORBIT - 1 : $urandom_range(ORBIT - 1, 0);
-  sa_count_start();
+  sa_count_setup();
   random_links(0);
   u_sources.busy_random_mask = $urandom();
   u_sources.busy_rate = 2000;
@@ -502,17 +518,18 @@ task automatic scenario_sa_slave();
   // In slave mode the local veto does not stop the upstream L1A, so TAV/TAP and the per-bunch live
   // fraction measure different things. The channels stay, the factors are not logged.
   lumi_item[0] = -1;
+  sa_bring_up_preloaded();
   sa_start_beam();
   slave_setup(bcr, $urandom_range(15, 0), $urandom_range(15, 0), $urandom_range(9, 0), 9000,
               $urandom_range(3, 0));
-  u_axil.write(RegSaBusyThresh, busy_thresh(round_trip() + 1, round_trip() + 5));
+  host.write(RegSaBusyThresh, busy_thresh(round_trip() + 1, round_trip() + 5));
   wait_upstream_lock();
   sa_count_first_load();
   sa_register_checks();
   sa_clear_flags();
-  u_axil.write(RegLbOrbits, $urandom_range(3, 2));
-  u_axil.write(RegLbCtrl, 1);
-  u_axil.write(RegEcrPeriod, 1);
+  host.write(RegLbOrbits, $urandom_range(3, 2));
+  host.write(RegLbCtrl, 1);
+  host.write(RegEcrPeriod, 1);
   write_timed(RegEcrCtrl, 50 | 1 << 16);  // local ECRs are not used in slave mode
   while (blocks_read < (long_run ? 5 : 3)) begin
     fork
@@ -529,7 +546,7 @@ task automatic scenario_sa_slave();
     join
     close_and_read(0);
   end
-  u_axil.write(RegLbCtrl, 0);
+  host.write(RegLbCtrl, 0);
   upstream_report();
   if (u_upstream.ecrs == 0 || u_upstream.bcrs == 0) tb_error("no upstream ECR or BCR was sent");
   write_timed(RegPartOndemand, 0);
@@ -537,27 +554,29 @@ task automatic scenario_sa_slave();
   u_records.ready_mode = ReadyHigh;
   wait_cycles(4000);
 endtask
+`GCTP_SCENARIO(sa_slave)
 
 // An upstream L1A on every crossing with TREADY held low for long stretches. With thresholds that
 // cover the round trip no record may be lost or repeated. With thresholds below it records are
 // lost, and STATUS.readout_overflow says so.
-task automatic scenario_sa_slave_readout(bit enough);
+task automatic sa_slave_readout_run(bit enough);
   logic [31:0] value;
   int first, breaks, repeats, r, window, link_tw, link_busy;
   if (!$value$plusargs("link_tw=%d", link_tw)) link_tw = 7;
   if (!$value$plusargs("link_busy=%d", link_busy)) link_busy = 5;
-  sa_bring_up();
+  image_clear();
   window = 1;
   all_links(2);
   random_image(16, 8);
   sa_fix_image();
   ro_ctrl = window | 32'h10;
   part_ctrl[0] = 0;
+  sa_bring_up_preloaded();
   sa_start_beam();
   slave_setup(ORBIT - 30, link_tw, link_busy, 4, 65536, 0);
   r = round_trip();
-  if (enough) u_axil.write(RegSaBusyThresh, busy_thresh(r + 1, r + 2 * window + 1));
-  else u_axil.write(RegSaBusyThresh, busy_thresh(3, 2 * window + 4));
+  if (enough) host.write(RegSaBusyThresh, busy_thresh(r + 1, r + 2 * window + 1));
+  else host.write(RegSaBusyThresh, busy_thresh(3, 2 * window + 4));
   u_records.ready_mode = ReadyHigh;
   wait_upstream_lock();
   sa_first_load();
@@ -575,15 +594,15 @@ task automatic scenario_sa_slave_readout(bit enough);
   u_records.high_max = 2000;
   for (int n = 0; n < 12; n++) begin
     wait_cycles($urandom_range(8000, 4000));
-    u_axil.read(RegSaStatus, value);
-    u_axil.read(RegRoStatus, value);
+    host.read(RegSaStatus, value);
+    host.read(RegRoStatus, value);
   end
 
   // the upstream stops and the queue runs dry
   u_upstream.l1a_rate  = 0;
   u_records.ready_mode = ReadyHigh;
   wait_cycles(4000);
-  u_axil.read(RegStatus, value);
+  host.read(RegStatus, value);
   breaks = l1id_breaks(first, repeats);
   upstream_report();
   $display(
@@ -598,12 +617,22 @@ task automatic scenario_sa_slave_readout(bit enough);
     tb_error("no record lost, or no overflow flag, with SA_BUSY_THRESH below the round trip");
 endtask
 
+task automatic scenario_sa_slave_readout();
+  sa_slave_readout_run(1);
+endtask
+`GCTP_SCENARIO(sa_slave_readout)
+
+task automatic scenario_sa_slave_readout_small();
+  sa_slave_readout_run(0);
+endtask
+`GCTP_SCENARIO(sa_slave_readout_small)
+
 // A change to slave mode and back with numberings that disagree, word losses, malformed words and
 // an upstream that stops for a while.
 task automatic scenario_sa_slave_changes();
   logic [31:0] value;
   int shift;
-  sa_bring_up();
+  image_clear();
   all_links(2);
   u_records.ready_mode = ReadyRandom;
   u_records.ready_percent = 80;
@@ -611,6 +640,7 @@ task automatic scenario_sa_slave_changes();
   sa_fix_image();
   ro_ctrl = 1 | 32'h10;
   part_ctrl[0] = 1;
+  sa_bring_up_preloaded();
   sa_start_beam();
   u_upstream.link_tw = 11;
   u_upstream.link_busy = 3;
@@ -619,8 +649,8 @@ task automatic scenario_sa_slave_changes();
   u_upstream.deadtime = 2;
   shift = 1000;
   upstream_start(7, shift);
-  u_axil.write(RegSaUpstream, 10);
-  u_axil.write(RegTimCtrl, 1);
+  host.write(RegSaUpstream, 10);
+  host.write(RegTimCtrl, 1);
   sa_first_load();
   wait_orbits(1);
   sa_status_checks();
@@ -671,8 +701,8 @@ task automatic scenario_sa_slave_changes();
   push_regs();
   issue();
   u_beam.pulse_at = (u_beam.pulse_at + 500) % ORBIT;
-  u_axil.write(RegLbArm, GrpRegs);
-  u_axil.write(RegLbCmd, 1);
+  host.write(RegLbArm, GrpRegs);
+  host.write(RegLbCmd, 1);
   wait_cycles(3 * ORBIT * 10);
   sa_status_checks();
   status_checks();
@@ -682,6 +712,7 @@ task automatic scenario_sa_slave_changes();
   wait_cycles(3000);
   upstream_report();
 endtask
+`GCTP_SCENARIO(sa_slave_changes)
 
 // RESETS IN SLAVE MODE
 // Waits for an edge `lead` cycles ahead of an upstream word's arrival.
@@ -713,7 +744,7 @@ task automatic sa_core_reset(int length);
   $fdisplay(stim_fd, "RST %0d 1", cycle + 1);
   fork
     u_axil.write_held(RegSaCtrl, 1, 4'hF, resp, ok);
-    u_monitor.read_burst(24'h020000, 1, 4'h3);
+    host.read_burst(24'h020000, 1, 4'h3);
   join
   u_axil.read_held(RegSaCtrl, value, resp, ok);
   u_axil.random_delays = 1;
@@ -744,7 +775,7 @@ task automatic sa_ref_reset(int length);
   u_monitor.arvalid_delay_max = 0;
   fork
     u_axil.read_held(RegFreqStatus, value, resp, ok);
-    u_monitor.read_burst(24'h010000 + 24'(8 * 3504), 3, 4'h5);
+    host.read_burst(24'h010000 + 24'(8 * 3504), 3, 4'h5);
   join
   u_axil.write_held(RegScratch, 32'h5A5A_0003, 4'hF, resp, ok);
   u_axil.random_delays = 1;
@@ -758,7 +789,7 @@ task automatic scenario_sa_resets();
   logic [31:0] value;
   int bcr;
   bcr = $urandom_range(ORBIT - 1, 0);
-  sa_bring_up();
+  image_clear();
   all_links(3);
   u_sources.busy_random_mask = $urandom();
   u_sources.busy_rate = 2000;
@@ -768,9 +799,10 @@ task automatic scenario_sa_resets();
   sa_fix_image();
   ro_ctrl = 2 | 32'h10;
   part_ctrl[0] = 1;
+  sa_bring_up_preloaded();
   sa_start_beam();
   slave_setup(bcr, $urandom_range(12, 1), $urandom_range(12, 1), $urandom_range(9, 0), 12000, 1);
-  u_axil.write(RegSaBusyThresh, busy_thresh(round_trip() + 1, round_trip() + 6));
+  host.write(RegSaBusyThresh, busy_thresh(round_trip() + 1, round_trip() + 6));
   wait_upstream_lock();
   sa_first_load();
   sa_clear_flags();
@@ -778,19 +810,19 @@ task automatic scenario_sa_resets();
 
   // the reference domain alone
   sa_ref_reset($urandom_range(12, 2));
-  u_axil.read(RegFreqStatus, value);
+  host.read(RegFreqStatus, value);
   sa_status_checks();
   wait_cycles($urandom_range(20000, 8000));
 
   // the core domain alone, in the middle of a record
   do @(posedge clk); while (!(header_beat inside {[3 : 40]}));
   sa_core_reset($urandom_range(30, 2));
-  u_axil.write(RegSaUpstream, bcr);
+  host.write(RegSaUpstream, bcr);
   u_records.ready_mode = ReadyRandom;
-  u_axil.write(RegBcrCtrl, 32'h0001_0000);
-  u_axil.write(RegSaBusyThresh, busy_thresh(round_trip() + 1, round_trip() + 6));
+  host.write(RegBcrCtrl, 32'h0001_0000);
+  host.write(RegSaBusyThresh, busy_thresh(round_trip() + 1, round_trip() + 6));
   wait_upstream_lock();
-  reload_after_reset(GrpAll);
+  reload_after_reset(GrpAll & ~GrpPreloaded);
   sa_status_checks();
   wait_cycles($urandom_range(20000, 8000));
 
@@ -799,9 +831,9 @@ task automatic scenario_sa_resets();
   wait_cycles(6000);
   sa_core_reset($urandom_range(30, 2));
   u_records.ready_mode = ReadyRandom;
-  u_axil.write(RegSaUpstream, bcr);
+  host.write(RegSaUpstream, bcr);
   wait_upstream_lock();
-  reload_after_reset(GrpAll);
+  reload_after_reset(GrpAll & ~GrpPreloaded);
   wait_cycles(10000);
   sa_status_checks();
   u_upstream.l1a_rate  = 0;
@@ -809,17 +841,4 @@ task automatic scenario_sa_resets();
   wait_cycles(4000);
   upstream_report();
 endtask
-
-task automatic run_standalone_scenario(string name);
-  case (name)
-    "sa_pattern": scenario_sa_pattern();
-    "sa_random": scenario_sa_random();
-    "sa_count_random": scenario_sa_count_random();
-    "sa_slave": scenario_sa_slave();
-    "sa_slave_readout": scenario_sa_slave_readout(1);
-    "sa_slave_readout_small": scenario_sa_slave_readout(0);
-    "sa_slave_changes": scenario_sa_slave_changes();
-    "sa_resets": scenario_sa_resets();
-    default: $fatal(1, "unknown scenario %s", name);
-  endcase
-endtask
+`GCTP_SCENARIO(sa_resets)
