@@ -117,6 +117,12 @@ the access in its host phases and answers with a one-cycle ``host_ack``, with ``
 ``host_rdata`` valid in the same cycle. ``host_valid`` stays high until the ack and is low in the cycle
 after it. ``gctp_regs`` starts no table access while ``host_hold`` is high.
 
+``PS_SEED`` (0x00600 to 0x007FF) is a register that the prescaler serves over this bus, so a read of
+it is never held. A write to it is checked against the window in the cycle before ``BVALID``
+rises, as for any register, and that cycle comes three cycles after the bus access starts.
+``gctp_regs`` therefore starts such a write only in phases 1 to 6, where ``host_hold`` cannot change
+before that cycle, and takes ``phase`` from the timing unit for this.
+
 .. list-table::
    :header-rows: 1
 
@@ -296,9 +302,14 @@ copies of ``CAL_CTRL``, ``CAL_TURN``, ``CAL_ENABLE`` and ``PORT_PARTITION``.
 The arbiter works on event c+1 in local crossing c: the request sample is taken in phase 0, the
 request histories are updated in phase 1, the slot is checked in phase 2, the pick is made in phase 3
 and the pointer moved in phase 4, and ``cal_bits`` and ``cal_type`` are registered at the end of the
-crossing. The turn check keeps a running residue of the orbit number modulo the modulus, stepped
-once per orbit. A new modulus is loaded with a residue computed by a serial divider (two bits per
-cycle) that starts when the boundary is decided.
+crossing. The turn check keeps a running residue of the orbit number modulo the modulus. It is
+stepped once per orbit and starts again from 0 when the orbit number wraps from 2^32 - 1 to 0, so
+the turns follow ``ORBIT_NUMBER`` itself across the wrap. A new modulus is loaded with a residue
+computed by a serial divider (two bits per cycle) that starts when the boundary is decided.
+
+The divider step, ``gctp_radix4_step``, is shared with the random-mode cut divider of the prescaler.
+It also gives the triple of the divisor that is about to be loaded. The prescaler's 32-bit instance
+builds its sums with a parallel-prefix carry, and the arbiter's 16-bit instance uses plain adders.
 
 Readout builder
 ---------------
@@ -308,12 +319,25 @@ Readout builder
 crossing, read by the veto unit), ``st_ro_status`` and ``ev_readout_overflow``. For the stand-alone
 build it also gives ``ro_free_records[4:0]`` and ``ro_free_slots[6:0]`` as they stand.
 
-The data store has 96 crossing slots of eight 512-bit rows (six 256 x 256 macros), 80 for the windows
-of queued records and the rest for the most recent crossings, whose L1As are not decided yet. Every
-crossing takes a slot; a record keeps the slot numbers of its window, and a slot is free again when
-the newest record holding it has left. Each crossing has seven row writes and three row reads, so
-up to twelve beats can leave against ten. The header leaves about 46 cycles after the start of the
-L1A crossing, once ``rec_l1id`` is known.
+The data store has 96 crossing slots of eight 512-bit rows (six 256 x 256 macros). Every crossing
+from the phase lock on takes a slot, and a record keeps the slot numbers of its window. Crossing c
+keeps its slot at least until local crossing c + 5, in which the records of event c + 2, the last
+whose window can hold it, are queued, so at most six crossings are held outside records. After that
+the slot is held only by queued records.
+
+Each slot carries the queue tag of its newest holder, which every push that takes the slot writes.
+The last beat of the oldest record frees exactly those slots of its window that still carry its own
+tag, and they are free from the next cycle. So no order among the windows of queued records is
+assumed: a window that shrinks or grows at a block boundary can lie inside or start before the
+window of the record ahead of it. The 16 records hold at most 80 slots, and with the six kept
+crossings a free slot is always found. The used count for ``RO_STATUS`` is kept by adding the slots
+that a push newly takes and subtracting those that a last beat frees, at most five each, and a
+push and a last beat in the same cycle never share a crossing. Readout busy follows the free queue
+entries alone.
+
+Each crossing has seven row writes and three row reads, so up to twelve beats can leave against
+ten. The header leaves about 46 cycles after the start of the L1A crossing, once ``rec_l1id`` is
+known.
 
 Monitors
 --------
@@ -323,5 +347,8 @@ clock, and the busy monitor on ``busy_sample``. It drives ``st_freq_count``, ``s
 ``ev_freq_done`` and ``st_busy_fraction``.
 
 The reference count crosses into the core clock as Gray code through ``gctp_sync``, and so does the
-reference reset, which marks the gates it overlaps. The synchronizers of the reference count are
+reference reset, which marks the gates it overlaps. ``ref_rst_n`` is taken on ``ref_clk``, so a
+pulse shorter than a core period that a reference edge catches restarts the counter, while the
+core's own sample of the input can miss it. The reset therefore also crosses as the level that the
+counter took, registered on ``ref_clk``, which lasts a whole reference period. The synchronizers of the reference count are
 outside the core reset, so the first gate after a core reset starts from a settled count.

@@ -180,7 +180,7 @@ Counting and periphery rules
        orbit, which the arbiter cannot know one crossing ahead.
      - lesser
      - The flywheel-predicted orbit is used, as for the bunch-group read.
-     - not covered: no test has a grant on a re-lock crossing
+     - ``top_cal_relock_grant`` (four re-locks inside the calibration range with turn modulus 2)
    * - The drain bound was given for the central build only; in the formal build the drain
        outlasts the first orbit's decision point.
      - lesser
@@ -197,11 +197,13 @@ Counting and periphery rules
    * - A monitoring beat formed before a boundary and taken after it was not defined.
      - lesser
      - A beat is answered from the state when the port fetches it.
-     - not covered
+     - ``top_mon_boundary`` (a closed-set beat presented before the boundary and taken after it)
    * - A full record queue that gives up a record in the cycle a new one arrives.
      - lesser
      - The new record is kept.
-     - not covered
+     - ``sa_mon_record_queue`` (``make test-long``) reaches it at ten boundaries and checks every later
+       read against the model. The cycle in which the record arrives is not visible at the ports,
+       so the test checks that what follows agrees with one outcome, not the same-cycle rule itself.
    * - A burst or record cut by a core reset is left open at a master or sink that is not reset.
      - lesser
      - Stated: such a master or sink drops its open burst or packet.
@@ -210,9 +212,71 @@ Counting and periphery rules
        empty.
      - lesser
      - Software reads both beats in one burst.
-     - not covered
+     - ``top_mon_boundary`` (a lone beat at 0x020008 after a beat at 0x020000 found the queue empty)
    * - After ``ORBIT_NUMBER`` wraps at 2^32 (about 4.4 days) the calibration turn follows the count
        since the lock until the next REGS swap reloads it from the wrapped number.
      - lesser
-     - None yet; listed in the known issues.
-     - not covered
+     - The running and predicted residues restart from zero after orbit 2^32 - 1, so the turn
+       follows ``ORBIT_NUMBER`` across the wrap.
+     - ``cal_arbiter`` unit test (ten moduli, the orbit number taken across 2^32 by the flywheel
+       and by a re-lock)
+
+Readout busy by occupancy
+-------------------------
+
+Readout busy was changed to follow the records and crossing slots really held, with a reserve of
+one event's records. The change was reviewed in the same way against the requirements and the
+specification. The reviewers found no serious fault: at the busy sample only one event is still
+in flight, and the 96-slot store holds at most 86 crossings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - In slave mode an upstream L1A cannot be vetoed, so records are lost with readout busy
+       enabled when ``SA_BUSY_THRESH`` is too small, against the rule that no record is lost.
+     - lesser
+     - The rule holds in local mode. In slave mode the ``busy_out`` threshold rule decides, and a
+       record that finds no entry sets ``readout_overflow``. The records property guards only
+       records of local-mode decisions.
+     - ``sa_slave_busy_drops``, ``sa_slave_readout_small``
+   * - The round-trip figure R of the slave-mode threshold counted 11 crossings where its formula
+       gives 12.
+     - lesser
+     - The twelfth crossing is stated as margin.
+     - ``sa_slave_readout``, ``sa_slave_readout_links``
+   * - A window changed at a block boundary breaks the premise that the slot ranges of queued
+       records are in order, so range arithmetic would leak slots or free a held one.
+     - lesser
+     - Each slot carries the tag of its newest holder, and a record that leaves frees only the
+       slots whose tag is its own.
+     - ``top_ro_window_boundary`` (``top_ro_window_boundary_long`` in ``make test-long``: 11
+       boundaries of each kind)
+   * - The design notes said the six most recent crossings are kept because their L1As are not
+       decided, which would free two of them too early.
+     - lesser
+     - A crossing keeps its slot until the records of the event two crossings later are queued.
+     - ``top_readout_target`` (five-crossing windows)
+   * - A record queued into a full readout queue in the cycle the head's last beat is taken had no
+       defined outcome.
+     - lesser
+     - Stated: the record is dropped and sets ``readout_overflow``.
+     - ``top_ro_full_exchange``
+   * - ``RO_STATUS`` readout busy was defined only at the decision sample.
+     - lesser
+     - Stated for every cycle.
+     - ``top_ro_occupancy``
+   * - A sink that is not reset with the core cannot tell from the stream that its packet was cut
+       by a core reset.
+     - lesser
+     - Stated: such a sink watches ``rst_n`` and drops its open packet.
+     - ``top_readout_core_reset``, ``top_release_resets``
+   * - A record queued and one leaving in the same cycle were not said to be apart.
+     - note
+     - Stated: they never share a crossing, with the assertion ``a_push_pop_apart``.
+     - every top-level test
+

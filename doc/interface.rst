@@ -901,11 +901,13 @@ event n.
 
 Further rules:
 
-- The orbit count of event n is the ``ORBIT_NUMBER`` of crossing n. The arbiter prepares event n
-  in crossing n - 1 with the flywheel prediction, so for the event of a re-lock crossing it uses the
-  orbit count the flywheel predicted (the orbit count of crossing n - 1, plus one when the predicted
-  number of crossing n is 0). A turn K equal to or larger than the modulus never matches, so nothing
-  is granted.
+- The orbit count of event n is the ``ORBIT_NUMBER`` of crossing n, a 32-bit number that wraps
+  from 2^32 - 1 to 0. The turn follows it across the wrap, so with a modulus that does not divide
+  2^32 the turns just before and after the wrap are fewer than M orbits apart. The arbiter prepares
+  event n in crossing n - 1 with the flywheel prediction, so for the event of a re-lock crossing it
+  uses the orbit count the flywheel predicted (the orbit count of crossing n - 1, plus one modulo
+  2^32 when the predicted number of crossing n is 0). A turn K equal to or larger than the modulus
+  never matches, so nothing is granted.
 - The bunch-group bit is the one of the map word read for event n, from the bank active for event n.
   It is zero for the first two events after the crossing lock.
 - ``CAL_CTRL``, ``CAL_TURN``, ``CAL_ENABLE`` and ``PORT_PARTITION`` are the active copies of event n's
@@ -925,8 +927,9 @@ Each L1A of a partition whose bit in ``RO_CTRL`` is set makes a record, sent on 
 crossing n - W to n + W of the window, 27 beats: beats 0 to 2 hold inputs 0 to 383 (bit j of the beat
 k is input 128k + j), beats 3 to 10 hold the TBP vector, 11 to 18 TAP, 19 to 26 TAV (item 128k + j in
 bit j of the k-th beat of the group, zero above ITEMS). ``tlast`` is on the last beat. The crossings of
-a window are event crossings in time order, n - W first. A crossing of the window that is not an
-event (before the crossing lock) has all its bits zero.
+a window are event crossings in time order, n - W first. The active copy of ``RO_CTRL`` keeps its
+reset value 0 through block 0, the block that starts at the crossing lock, so every crossing of a
+window is an event.
 
 .. list-table::
    :header-rows: 1
@@ -958,31 +961,45 @@ queue holds 16 records and 80 crossings of data. ``tvalid`` is held with stable 
 ``tready``. There is no gap rule: the builder may hold ``tvalid`` low between beats.
 
 *Readout busy.* A record holds a queue entry from the crossing in which its L1A is known (local
-crossing n + 3) until the handshake of its last beat. The record of partition p is queued in phase
-2 + p of that crossing and counts in ``RO_STATUS`` from phase 3 + p. Readout busy for the decision of
-event n, made in phase 9 of local crossing n + 2, is 1 when, with every handshake up to and
-including the clock edge that ends phase 7 of that crossing taken into account, fewer than PARTS
-entries are free, or fewer than 2W + 4 of the 80 crossing slots are free, where W is the window of
-event n's block. For this rule the used slots are every crossing from the first crossing of the
-oldest queued record's window to the decision crossing n + 2 (none when the queue is empty), so a
-record that waits keeps using up the store. Readout busy is exported to the veto unit as veto source
-1.
+crossing n + 3) until the handshake of its last beat, and it holds the crossing slots of its window
+for the same time. The record of partition p is queued in phase 2 + p of that crossing and counts
+in ``RO_STATUS`` from phase 3 + p. The used slots are the distinct crossings held by queued
+records, so a crossing that lies in the windows of several queued records counts once, and none are
+used when no record is queued. ``RO_STATUS.slots`` shows the used slots, and the header's W field
+is the window in effect (a window of 3 reads 2).
 
-A record fits when its queue entry is free and the crossings from the first crossing of the oldest
-queued record's window (its own, when the queue is empty) to the last crossing of its own window
-are at most 80. ``RO_STATUS.slots`` gives the crossings from the first crossing of the oldest queued
-record's window to the last crossing of the newest one's. The header's W field is the window in
-effect (a window of 3 reads 2).
+A record being queued and the record whose last beat is handshaken in the same cycle never share a
+crossing. The last beat of the record of event h comes after its header, which waits for the L1ID
+of h, and after 27 data beats for each crossing of its window W_h. By then every record that can
+share a crossing with it, of event h + W_h + 2 at the latest, has been queued.
 
-So when every partition whose readout is enabled also sets ``PART_CTRL.readout_busy_en``, no record
-is ever lost, whatever ``tready`` does. An L1A whose record does not fit (its partition does not
-enable readout busy) makes no record: the record is dropped whole and
-``STATUS.readout_overflow`` is set. ``RO_STATUS`` shows the queued records, the used slots and the
-readout busy as they stand.
+Readout busy for the decision of event n, made in phase 9 of local crossing n + 2, is 1 when, with
+every handshake up to and including the clock edge that ends phase 7 of that crossing taken into
+account, fewer than PARTS queue entries are free. No other decision is in flight then, because the
+records of event n - 1 are queued by phase 2 + PARTS of that crossing. Readout busy is exported to
+the veto unit as veto source 1.
 
-A core reset empties the queue and drops the record being sent, which is not completed, so a sink
-that is not reset with the core must drop its open packet. The first record after the reset is that
-of the first L1A after it.
+A record fits when its queue entry is free, and the slots need no busy term of their own. With at
+least PARTS entries free at most 16 - PARTS records are queued, and they hold at most
+5(16 - PARTS) crossings, so at least 5 PARTS of the 80 slots are free, which is never fewer than
+the 2W + 1 that a record can take. A full queue of 16 records holds at most 80 crossings. The fit
+is judged in the record's push cycle (phase 2 + p) on the queue as it stood at the start of that
+cycle. So a record pushed into a full queue in the cycle in which the oldest record's last beat is
+handshaken does not fit, although the queue holds 15 records after that cycle.
+
+So in local mode, when every partition whose readout is enabled also sets
+``PART_CTRL.readout_busy_en``, no record is ever lost, whatever ``tready`` does. An L1A whose record
+does not fit makes no record: the record is dropped whole and ``STATUS.readout_overflow`` is set.
+This happens when the partition does not enable readout busy, or in slave mode, where readout busy
+cannot stop an upstream L1A and ``busy_out`` with its threshold keeps the queue from filling (see
+the stand-alone build). ``RO_STATUS`` shows the queued records and the used slots as they stand,
+and in bit 16 the readout busy of the last decision, which is held from phase 9 to phase 8 of the
+next crossing.
+
+A core reset empties the queue and drops the record being sent, which is not completed. The
+stream has no start marker, so a sink that is not reset with the core must watch the core's
+``rst_n`` and drop its open packet when it falls. The first record after the reset is that of the
+first L1A after it.
 
 Counters
 --------
@@ -1324,9 +1341,8 @@ busy_out
   from phase 1 of crossing n+3 to phase 0 of crossing n+4;
 - *threshold busy*: fewer than ``SA_BUSY_THRESH.records`` records or fewer than
   ``SA_BUSY_THRESH.slots`` crossing slots of the readout builder are free, counted in the same cycle
-  as ``RO_STATUS`` counts them. The free slots are the 80 less every crossing from the first
-  crossing of the oldest queued record's window up to the current local crossing, so a record that
-  waits for ``tready`` uses up one more slot each crossing. With no record queued all 80 are free;
+  as ``RO_STATUS`` counts them. The free slots are 80 less the used slots of the readout builder
+  (the distinct crossings held by queued records), so all 80 are free when no record is queued;
 - slave mode is active in the current crossing and the upstream is not locked. The upstream lock
   after the word of event n holds from phase 2 of local crossing n+2, and the active mode of
   crossing c from phase 2 of crossing c.
@@ -1345,10 +1361,18 @@ design the L1As still sent come from at most R upstream event crossings, with
     R = 12 + ceil((Lt + Lb) / 10)
 
 which counts six crossings from its decision to its timing word, up to two for its busy
-synchronizer and sample, three here from the word to the record, and both links. No record is lost
-when ``SA_BUSY_THRESH.records`` ≥ R + 1 and ``SA_BUSY_THRESH.slots`` ≥ R + 2W + 1, whatever the
-upstream L1A rate and ``m_axis_tready``. Because the queue holds 16 records, this covers Lt + Lb up
-to 30 cycles at one upstream L1A per crossing. With upstream simple dead-time D, R shrinks to the
-number of L1As that fit in R crossings. A threshold set too small loses records: the L1A that finds
-no free entry or too few free slots makes no record and sets ``STATUS.readout_overflow``, and its
-timing word, counts and L1ID are kept.
+synchronizer and sample, three here from the word to the record, one crossing of margin, and both
+links. No record is lost when ``SA_BUSY_THRESH.records`` ≥ R + 1, whatever the upstream L1A rate
+and ``m_axis_tready``. Records are queued one per cycle, so when the threshold busy rises at least
+R entries are free for the R L1As still to come. Because the queue holds 16 records, this covers
+Lt + Lb up to 30 cycles at one upstream L1A per crossing. With upstream simple dead-time D, R
+shrinks to the number of L1As that fit in R crossings.
+
+A record needs only a free entry, and 16 records hold at most 80 crossings, so the slot threshold
+is not needed to keep records. A slot threshold of R + 2W + 1 or more still leaves room, when it
+raises the busy, for the windows of the R L1As still to come. They come from the R consecutive
+crossings after the L1A whose record raised it, so their windows hold at most R + 2W crossings, of
+which that record already holds 2W, and that record took at most 2W + 1 of the free slots.
+
+A threshold set too small loses records: the L1A that finds no free entry makes no record and
+sets ``STATUS.readout_overflow``, and its timing word, counts and L1ID are kept.

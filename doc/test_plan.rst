@@ -48,7 +48,12 @@ The testbench (``dv/top``) holds the DUT and these models:
 
 The scenario (``+scenario=NAME``) acts as software would: it builds a configuration image, writes
 the shadow copies and tables through the control port, arms the groups in ``LB_ARM`` and requests a
-close in ``LB_CMD``. A background task releases the closed block early in every orbit, except in the
+close in ``LB_CMD``. Scenarios that do not test table writes put the term tables and bunch-group
+maps into bank 0 of their RAM models during the reset instead, and read every word back before the
+reset ends. The RAMs keep them through the reset, and each word is logged for the model.
+``top_swap_all``, ``top_shadow_rewrite``, ``top_late_release`` and ``sa_random`` write every table
+through the control port. Each scenario is a task registered by name at time zero, so the
+simulator and Verilator run the same source. A background task releases the closed block early in every orbit, except in the
 counting tests (``top_count_*``), where software releases a block only after it has read it. Writes
 to registers that are read at phase 0 (``BCR_CTRL``, ``ECR_CTRL``, ``PART_ONDEMAND``) are started at
 phase 2 so that they land inside a crossing.
@@ -343,12 +348,12 @@ Tests
        busy and partition 3 without; ``TREADY`` random, then low for 300 to 3,000 cycles at a
        time; ``RO_STATUS`` and ``STATUS`` read throughout, ``readout_overflow`` cleared and read
        again; the queue drained at the end
-     - 100 records, 200 decisions with readout busy, 100 of them for lack of slots, a decision
+     - 100 records, 200 decisions with readout busy, 100 of them by the free entries, a decision
        that a last handshake one edge earlier and one that a handshake one edge later would have
        changed, 50 readout-busy vetoes, 5 dropped records, 10 ``RO_STATUS`` reads, an overflow
        flag read set, 3 stalls over 500 cycles
-     - every record exactly once and in L1A order, readout busy from the queued records, the
-       handshakes up to phase 7 and the slots up to the decision crossing, veto source 1, a record
+     - every record exactly once and in L1A order, readout busy from the free queue entries after
+       the handshakes up to phase 7, veto source 1, a record
        of partition 3 dropped whole when it does not fit, with ``STATUS.readout_overflow``,
        ``TVALID`` held with stable data
    * - ``top_readout_overlap``
@@ -470,10 +475,442 @@ Tests
        every port in the first cycle after each reset ends
      - 2 upstream locks, 100 slave L1As
      - reset of each domain alone, ``busy_out`` through a reset, no transfer accepted in reset
+   * - ``top_ro_occupancy``
+     - bit q of port 0 fires partition q, every partition reads out with window 1 and has readout
+       busy; one record held 500 crossings with ``TREADY`` low, ``RO_STATUS`` read every 100
+       crossings and the open-set readout-busy counters of all partitions read after it; then all
+       four partitions on every crossing with ``TREADY`` low, random and in long stretches; the
+       queue drained at the end
+     - 30 records, 300 decisions not busy while the oldest record has waited longer than a
+       window's share of the slots, 100 decisions with readout busy, 5 records that fill the queue
+       to 16, 5 ``RO_STATUS`` reads with records queued
+     - readout busy from records really held and the reserve for decisions in flight, not from
+       the time the oldest record has waited; 16 records queued, no record lost and no
+       ``STATUS.readout_overflow`` when every partition has readout busy
+   * - ``top_ro_full_exchange``
+     - partitions 0 to 2 with readout busy at random, partition 3 without it every seventh
+       crossing, window 0, so that partition 3 keeps the queue full; the last beat of the head
+       record is taken from three cycles before to three after the cycle a record of partition 3
+       is queued, over 14 trials
+     - 10 trials at their target cycle, a record that fits because a handshake one edge earlier
+       freed its entry, a fit that one edge would have changed, 5 full queues, a dropped record
+     - a record fits when its entry is free with the handshakes up to the cycle before it is
+       queued, a record that does not fit dropped whole with ``STATUS.readout_overflow``
+   * - ``top_release_resets``
+     - records of four partitions with random ``TREADY``, busy inputs and calibration requests
+       toggling, background monitoring bursts, a 256-beat open-set burst and control reads in
+       flight; a reference reset alone, then a core reset alone, each while a record is being
+       sent, with a control write, a monitoring burst, ``TREADY`` high and an input word in the
+       first cycle after each reset ends; status, counter, flag and table reads right after each
+     - 20 records, a record cut by a reset, 20 calibration grants, 20 busy vetoes, 20 decisions
+       with readout busy, a frequency count valid before the reference reset and a gate after
+       it, two reads of it invalid
+     - no ready or valid output of any port in reset, accesses aborted by a core reset, the
+       reset value of every register read, item enables and prescales zero after a core reset,
+       ``FREQ_STATUS.valid`` cleared by a reference reset and nothing else changed by it
+   * - ``top_cal_relock_grant``
+     - modulus 2 and turn 1, every requester asking in a calibration range around crossing 300,
+       four re-locks at crossing 300 of successive orbits
+     - 4 re-lock events, 2 of them granted
+     - a grant on the event of a re-lock crossing by the flywheel's orbit count, the events
+       after it by the new count
+   * - ``top_mon_boundary``
+     - around the first boundary after a drain: open-set beats back to back, a closed-set beat
+       presented before the boundary queues its record and taken after it, open-set beats
+       through the change-over of the sets; a lone beat at 0x020000 that finds the record queue
+       empty, then a lone beat at 0x020008 after the boundary
+     - an open-set beat across the change-over after the first drain, a closed-set beat held
+       across a change, a lone second beat that removes a record after a first beat found the
+       queue empty
+     - a beat answered from the state at its fetch, open-set bound across a change-over, the
+       record-queue rule for lone beats
+   * - ``sa_mon_record_queue`` (long run)
+     - stand-alone build, blocks of one orbit, released and never read, until 16 block records
+       are queued; then at each of 10 boundaries a two-beat record read whose second beat is
+       presented from 5 cycles before the boundary to 4 after, a cycle later in each trial; the
+       queue read empty
+     - 2 record arrivals that may meet a removal from a full queue, 20 records read
+     - records read in order and ``MON_STATUS`` when a record arrives as a full queue gives one
+       up. The cycle of the arrival and of the removing fetch are known only to a few cycles, so
+       where both outcomes are possible the model takes the one the next read shows and checks
+       every later read against it; the same-cycle rule itself is not pinned down
+   * - ``sa_slave_deadtime``
+     - slave mode behind an upstream processor without dead-time, an upstream L1A on about one
+       crossing in three, local simple dead-time of 8 crossings, random ``TREADY``
+     - 20 upstream L1As inside the local dead-time, 100 slave L1As, an upstream lock
+     - an upstream L1A is taken inside the local dead-time, which restarts from it
+   * - ``sa_busy_out_edges``
+     - local mode, one record held with ``TREADY`` low while ``SA_BUSY_THRESH`` is written back
+       and forth, then a change to slave mode with no upstream processor and back, each at a
+       boundary, with no veto source set
+     - 8 ``busy_out`` edges moved by a threshold write alone, 2 by a mode change alone
+     - ``busy_out`` one cycle after a threshold write takes effect, the mode of a crossing from
+       its phase 2 after the crossing lock
+   * - ``top_ro_window_boundary``, ``top_ro_window_boundary_long`` (long run)
+     - partition 0 on the last and the first crossing of every orbit, window 2 and 0 in turn
+       over 2 boundaries (22 in the long run), ``TREADY`` low for 200 crossings after each
+       boundary, then one record let go at a time; ``RO_STATUS`` read between the two queueings,
+       after both and after each record leaves
+     - 2 window changes between neighbouring records, 2 records of each window, 6
+       ``RO_STATUS`` reads with records queued (22, 22 and 66 in the long run)
+     - the slots of records whose windows nest or start before the previous one: 5 with both
+       queued, then 1 or 5, then 0, every record's beats after its slots could have come round
+       in the store
+   * - ``sa_slave_busy_drops``
+     - slave mode, an upstream L1A on every crossing, links of no delay, ``SA_BUSY_THRESH``
+       records 1 and slots 0, window 0 with ``readout_busy_en``, ``TREADY`` low for 1,500 cycles
+       and high for 800, three times
+     - 3 full queues, records dropped
+     - the records the busy cannot stop in slave mode dropped whole, ``STATUS.readout_overflow``
+       after every fill, no record repeated
+   * - ``sa_slave_lock_l1a``
+     - slave mode with ``SA_UPSTREAM`` 0, upstream L1As on events 0 and 1 of every orbit, window 2
+       in the shadow ``RO_CTRL`` before the crossing lock, ``TREADY`` low until block 1
+     - an upstream L1A used on the crossing-lock event, 2 records
+     - the word of the crossing-lock event locks and is applied, no record in block 0, the first
+       records those of block 1 with window 2 over 6 slots
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
      - the model's own reading of the rules
+
+Cases closed in unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some rules need far more crossings than a top-level test can spend, so they are reached in the
+unit tests of their units, against expectations computed from the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+   * - a packed histogram bin over 65,535 reads 0xFFFF, and the same bin unsaturated in the
+       32-bit view
+     - ``histogram_small`` (a 2-crossing orbit, one block of 65,537 orbits)
+   * - a full block-record queue drops the next record and sets ``MON_STATUS.record_lost``
+     - ``histogram``
+   * - deterministic prescale accumulators past 2^32, every TAP and the final floor(K/P)
+     - ``prescaler_accumulator`` (2^24 TBPs per item)
+   * - the calibration turn across the orbit-number wrap at 2^32 for several moduli
+     - ``cal_arbiter``
+   * - a reference reset shorter than a core clock period that the reference counter takes
+     - ``monitor``
+
+Coverage
+--------
+
+``make coverage`` builds every registered testbench in Verilator with line, branch and user coverage
+and assertions on, and runs its CI seeds from a random start state, with each top-level build shared
+by all its scenarios and seeds. A testbench that does not build or a run that fails fails the target.
+The lines and branches of ``rtl/`` are merged over all runs and must each reach 90%, and the report
+gives the whole and every file. An exclusion is only for code that cannot be reached by design, and
+each one carries its reason in ``dv/coverage/exclusions.list``.
+
+Cover goals
+~~~~~~~~~~~
+
+The cover goals are the model's goals of every scenario, which the table of tests gives, and the
+cover properties of the checkers below. The report sums each model goal over the runs of its
+scenario and counts every cover property over all runs, and it gives every count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - cover property
+     - reached when
+   * - ``gctp_counters_chk``
+     - ``c_open_read_across_changeover``
+     - an open-set counter read is answered in the cycle after a set changeover
+   * - ``gctp_cal_arbiter_chk``
+     - ``c_grant``
+     - a calibration request is granted
+   * - ``gctp_cal_arbiter_chk``
+     - ``c_grant_wrap``
+     - the round-robin pointer grants the last requester
+   * - ``gctp_cal_arbiter_chk``
+     - ``c_load``
+     - the arbiter takes new settings
+   * - ``gctp_cal_arbiter_chk``
+     - ``c_orbit_wrap``
+     - an event follows the orbit count's wrap from 2^32 - 1 to 0
+   * - ``gctp_monitor_chk``
+     - ``c_freq_done``
+     - a frequency gate ends with its count stored
+   * - ``gctp_monitor_chk``
+     - ``c_gate_ref_reset``
+     - a frequency gate that a reference reset overlapped ends
+   * - ``gctp_monitor_chk``
+     - ``c_busy_interval``
+     - a busy fraction is updated at the end of an interval
+   * - ``gctp_readout_chk``
+     - ``c_push_pop``
+     - a record is queued in the cycle in which the last beat of another one is taken
+   * - ``gctp_mon_axi_chk``
+     - ``c_back_to_back_beats``
+     - three read beats of the monitoring port in consecutive cycles
+   * - ``gctp_mon_axi_chk``
+     - ``c_read_after_reset``
+     - a read address accepted in the first cycle after reset
+
+A goal that is not reached fails the target unless the table below lists it, as
+``SCENARIO.GOAL`` or ``CHECKER.LABEL``, with the reason it cannot be reached in CI.
+
+Goals not reached in CI
+^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - goal
+     - reason
+   * - ``sa_mon_record_queue``
+     - The scenario needs 27 orbits to fill the queue of block records, so it runs only in
+       ``make test-long``.
+
+Formal proofs and deliberate test bugs
+--------------------------------------
+
+The proofs run SymbiYosys on the core at the formal size of 16 items, 8 terms, 2 partitions and a
+12-crossing orbit. ``make formal`` runs every default task of the jobs in ``formal/``,
+``FORMAL_PARALLEL`` at a time, and writes one line per task to ``build/formal/formal.log``: the
+result, the engine, the induction length, PDR frame or bounded depth, the number of assertions, and
+the CPU and wall time. A task passes only when the prover reports a pass. A counterexample, an
+error, an induction that does not close, a process over ``FORMAL_CPU_LIMIT`` CPU seconds or a task
+over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 35
+CPU minutes. Our last run of ``make formal`` (``FORMAL_PARALLEL=4`` on eight cores) passed all 26
+tasks in 28.7 CPU minutes and 19.4 minutes.
+
+Harness
+~~~~~~~
+
+The core harness (``formal/core``) and the isolation harness (``formal/isolation``) share one
+environment, ``formal/common/gctp_core_env.svh``:
+
+- the core is reset in the first cycle and never again;
+- the first crossing strobe comes at a free time after reset, then one every ten cycles;
+- the orbit pulse, input words, busy and calibration inputs are free in every cycle;
+- the host writes one register or table entry at a time, with free data, strobes and timing, to
+  the registers and tables that change the trigger decision.
+
+The aligner delay is written as zero and error masking is off, which keeps the 64-crossing buffer
+and the tag check out of the proofs. The properties are the assertions of the bound checker
+``gctp_core_chk``, which also runs in every top-level test in the simulator. In a proof the checker
+follows one free item, one free event and one free bit of the trigger type, which stand for all of
+them. Each task proves its own assertions together with the environment checks, and cut points free
+the stages it does not look at, which only adds behaviour. Where a task takes another task's
+assertions as assumptions, the table names the task that proves them, and no chain of assumptions
+comes back to itself.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+     - tasks
+     - engine
+     - scope
+   * - TAV implies TAP, and TAP implies TBP
+     - ``a_p1_tap_implies_tbp``, ``a_p1_tav_implies_tap``, ``a_p1_tav_implies_tbp``, with the slot
+       order and event matching of the three streams
+     - ``core p1_tap``, ``core p1_tav``
+     - abc pdr
+     - unbounded
+   * - no L1A inside simple dead-time or beyond any bucket's limit
+     - ``a_p2_deadtime`` and ``a_p2_bucket`` on the decision, ``a_p2_word_rules`` on the L1A of
+       the timing word, with ``a_p2_l1a_rule`` and ``a_p2_veto_is_or``, and in the proof
+       ``a_p2_bucket_picked``
+     - ``core p2_rules``, ``core p2_stages``, ``core p2_limits``, ``core p2_word``
+     - abc pdr, k-induction (bitwuzla)
+     - unbounded, every dead-time, window and bucket limit
+   * - a busy masked out of a partition never vetoes it
+     - ``a_p3_busy_masked``, and ``a_busy_masked`` and ``a_veto_sources`` of the isolation harness
+     - ``core p3_busy``, ``isolation busy``
+     - abc pdr
+     - unbounded
+   * - configuration changes only on an orbit boundary
+     - ``a_p4_blk_first_at_zero``, ``a_p4_bank_flip``, ``a_p4_*_load_when``, ``a_p4_*_copy_*``,
+       ``a_p4_shadow_held``, ``a_p4_map_*``
+     - ``core p4_config``, ``core p4_map``
+     - abc pdr
+     - unbounded
+   * - the timing word of event n leaves in crossing n + 8 with the results of event n
+     - ``a_p5_tw_event``, ``a_p5_tw_ttype``, ``a_p5_tw_valid``, ``a_p5_tw_held``,
+       ``a_p5_tw_no_event``, and ``a_p5_sources_*`` for the matrix inputs
+     - ``core p5_tw_frame``, ``core p5_tw_word``, ``core p5_sources``
+     - abc pdr
+     - unbounded
+   * - L1A implies TAV
+     - ``a_p1_l1a_has_tav``
+     - ``core p1_l1a_tav``
+     - abc bmc3
+     - bounded, 200 cycles (20 crossings) from reset
+   * - calibration grants and calibration bits isolated by partition
+     - ``a_cal_local``, ``a_cal_one_grant``, ``a_cal_events_only``, ``a_tw_calibration``
+     - ``isolation calibration``, ``isolation timing_word``
+     - abc pdr
+     - unbounded
+   * - veto unit alone (dead-time, buckets, busy masks, TAV implies TAP)
+     - assertions of ``gctp_veto_formal``
+     - ``veto cover``, and ``veto prove`` outside ``make formal``
+     - smtbmc, abc bmc3
+     - cover at 60 cycles, bounded proof at 120 cycles
+   * - every event counted in exactly one block across flush and bank swap
+     - the conservation assertions of ``formal/counters``, for a TBP, TAP and TAV item, an input
+       bit, a busy input and a partition's L1A counter
+     - ``counters tbp``, ``counters tap``, ``counters tav``, ``counters input``, ``counters busy``,
+       ``counters part``, ``counters cover``
+     - k-induction (yices)
+     - unbounded, induction length 3, cover at 330 cycles
+   * - records neither lost nor duplicated
+     - ``a_records_guarded``, ``a_records_order``, ``a_records_owed``, ``a_header_partition``,
+       ``a_header_window``, ``a_record_length``, ``a_queue_owed``
+     - ``readout records``, ``readout cover``
+     - k-induction (bitwuzla)
+     - unbounded, induction length 1, cover at 135 cycles
+
+Dead-time and buckets by induction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checker keeps, per partition, the age in events of each of its newest L1As, saturating at
+2^16. In the last phase of crossing n + 3, where the results of event n are held, it asserts that an
+L1A of event n finds its newest L1A older than the dead-time, and the N-th newest L1A of every
+selected bucket at least W events old. The veto unit keeps the events since its last L1A and the
+tick of each of its 32 newest L1As. The proof strengthens the assertions with invariants that tie
+the two:
+
+- the unit's events since the last L1A equal the checker's age of its newest L1A;
+- the unit's stamp age of entry j equals the checker's age of its j-th newest L1A until the
+  checker's age saturates, and an entry that is not live has a saturated age;
+- every stage register of the decision crossing (oldest stamp, expiry, N-th stamp, bucket full,
+  dead-time and bucket sources) holds what its stage computed, from phase 2, 3 or 4 up to the
+  decision;
+- the checker's rules hold in every cycle in which the results are held, not only the last.
+
+The checker's history is cut to the four newest L1As in the proof. For the other limits the
+harness follows one picked L1A of the partition, chosen freely when it is counted, with its age and
+the number of newer L1As. While it is live and its age has not saturated, it is the unit's stamp
+entry of that rank, and ``a_p2_bucket_picked`` asserts that an L1A never finds it as the N-th newest
+L1A of a selected bucket of limit N inside the window. Because the pick is free, this covers every
+limit from 1 to 32, and 33 to 63, which act as 32.
+
+``core p2_stages`` proves the stage invariants of the unit. ``core p2_limits`` proves the rest and
+the assertions, and takes the stage invariants, the environment checks, and the event flag and L1A
+rules of ``core p2_rules`` as assumptions. Both close at an induction length of one cycle. The
+dead-time, limits and windows come from the veto unit's active copy, loaded from free shadow
+values, so the proof covers every dead-time from 0 to 65,535, every window from 1 to 65,535 and
+every limit.
+
+``core p2_word`` carries the rules to the L1A that leaves the core: on the word of the picked event,
+every port with an L1A of its partition carries one that the rules allowed. It takes
+``a_p2_deadtime`` and ``a_p2_bucket`` (``core p2_limits``) and ``a_p5_tw_event``
+(``core p5_tw_word``) as assumptions. It reads the checker's history, so in the proof it covers the
+dead-time and bucket limits 1 to 4, and in the simulator every limit. For the other limits the word
+of an event carries the decided L1A (``a_p5_tw_event``), which ``a_p2_bucket_picked`` covers.
+
+Bounded and not proven
+~~~~~~~~~~~~~~~~~~~~~~
+
+- L1A implies TAV is proven only to 200 cycles (20 crossings) from reset, which holds the TAV of
+  up to 16 events after an early lock. Every top-level test checks it in the simulator.
+- The aligner latency (``a_p5_align_latency``) is not proven. Every top-level test checks it in the
+  simulator.
+- ``isolation calibration_map``, which ties the arbiter's copy of the port map to the map of the
+  event's block, did not finish within 20 minutes and does not run by default.
+- ``veto prove``, the veto unit alone to 120 cycles, does not run by default, since the core job
+  proves the same rules unbounded. Its cover task runs.
+- ``core p2_search`` is a bounded search of the dead-time and bucket assertions to 200 cycles. It
+  runs only for the deliberate test bugs.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+These are deliberate test bugs. ``make planted`` applies each row of ``formal/planted.tsv`` to a
+copy of the tree, never to the product, and runs the named proof task and the named top-level test
+on the copy. A row passes when the proof ends with a counterexample to the row's assertion and the
+test fails on the same assertion in the simulator. An error, a time-out or a failure on any other
+check does not count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bug
+     - property (assertion)
+     - change, applied to a copy
+     - proof task
+     - proof outcome
+     - test
+     - test outcome
+   * - p1
+     - TAP implies TBP (``a_p1_tap_implies_tbp``)
+     - the prescaler lane's TAP no longer needs the TBP (``gctp_prescaler_lane.v``)
+     - ``core p1_tap``
+     - counterexample in frame 36
+     - ``top_latency``
+     - ``a_p1_tap_implies_tbp`` fails, seed 1
+   * - p2
+     - no L1A inside simple dead-time (``a_p2_deadtime``)
+     - the dead-time source compares with ``<`` instead of ``<=`` (``gctp_veto_partition.v``)
+     - ``core p2_search``
+     - not shown: no counterexample by cycle 164 when stopped after 13 CPU minutes;
+       ``core p2_stages`` no longer closes (``a_inv_sources``)
+     - ``top_deadtime``
+     - ``a_p2_deadtime`` and ``a_p2_word_rules`` fail, seed 1
+   * - p2b
+     - no L1A beyond a bucket's limit (``a_p2_bucket``)
+     - a bucket is full only above its limit (``gctp_veto_bucket.v``)
+     - ``core p2_search``
+     - not shown: no counterexample by cycle 149 when stopped after 13 CPU minutes;
+       ``core p2_stages`` no longer closes (``a_inv_select``)
+     - ``top_buckets``
+     - ``a_p2_bucket`` and ``a_p2_word_rules`` fail, seed 1
+   * - p3
+     - a masked-out busy never vetoes (``a_p3_busy_masked``)
+     - the busy source ignores the busy mask (``gctp_veto_partition.v``)
+     - ``core p3_busy``
+     - counterexample in frame 51
+     - ``top_busy_mask``
+     - ``a_p3_busy_masked`` fails, seed 1
+   * - p4
+     - configuration only at a block boundary (``a_p4_veto_load_when``)
+     - the veto unit loads its active copy on every swap request, not only at the first event of a
+       block (``gctp_veto.v``)
+     - ``core p4_config``
+     - counterexample in frame 128
+     - ``top_swap_all``
+     - ``a_p4_veto_load_when`` fails, seed 1
+   * - p5
+     - every event counted in exactly one block (``a_write_conserves``)
+     - the TBP set parity ignores the first event of a block (``gctp_counters.v``)
+     - ``counters bmc``
+     - counterexample at step 197
+     - ``top_count_flush``
+     - ``a_write_conserves`` fails, seed 1
+   * - p5b
+     - no count lost at a flush (``a_write_conserves``)
+     - a front counter's clear drops the increment of its own cycle (``gctp_counters_set.v``)
+     - ``counters bmc``
+     - counterexample at step 107
+     - ``top_count_random``
+     - ``a_write_conserves`` fails, seed 1
+   * - p6
+     - records neither lost nor duplicated (``a_records_order``)
+     - the queue's issue pointer jumps to the tail (``gctp_readout_queue.v``)
+     - ``readout bmc``
+     - counterexample at step 97
+     - ``top_readout_backpressure``
+     - ``a_records_order`` fails, seed 1
+
+Rows p2 and p2b do not meet the rule. A dead-time or bucket that is not zero first reaches the
+veto unit at the block boundary after the first 12-crossing orbit, so the shortest counterexample
+is about 170 cycles long, and the bounded search did not get there within the time we gave it. With
+either bug the induction of ``core p2_stages`` fails on the stage invariant that the bug breaks, so
+the unbounded proof does not pass, and the simulator fails on the row's assertion and on
+``a_p2_word_rules``.
 
 Readings of the specification
 -----------------------------
