@@ -1,0 +1,84 @@
+lassign $argv top file_list sdc out_dir threads
+set parameters [lrange $argv 5 end]
+
+if {![info exists ::env(FLOW_HOME)]} {
+  puts "FLOW_HOME is not set"
+  exit 1
+}
+set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
+file mkdir $out_dir
+
+# FILE LIST
+# Words of the list after comments are dropped: files, -f lists and +incdir+ folders.
+proc read_list {path} {
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  set files {}
+  set includes {}
+  set words {}
+  foreach line [split $text "\n"] {
+    regsub {(//|#).*$} $line {} line
+    lappend words {*}$line
+  }
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-f"} {
+      incr i
+      lassign [read_list [lindex $words $i]] more_files more_includes
+      lappend files {*}$more_files
+      lappend includes {*}$more_includes
+    } elseif {[string match +incdir+* $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne ""} {
+          lappend includes $dir
+        }
+      }
+    } else {
+      lappend files $word
+    }
+  }
+  return [list $files $includes]
+}
+
+# LIBRARIES
+# The slow corner of the layout's WC libraries, cells first for the time unit (ps).
+foreach name {
+  AO_RVT_SS_nldm_211120.lib.gz
+  INVBUF_RVT_SS_nldm_220122.lib.gz
+  OA_RVT_SS_nldm_211120.lib.gz
+  SEQ_RVT_SS_nldm_220123.lib
+  SIMPLE_RVT_SS_nldm_211120.lib.gz
+} {
+  read_liberty [file join $lib_dir asap7sc7p5t_$name]
+}
+foreach lib [lsort [glob [file join $lib_dir fakeram*.lib]]] {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count $threads
+set_design_rules -same_polarity
+
+# DESIGN
+lassign [read_list $file_list] files includes
+set options [list -top $top]
+foreach dir $includes {
+  lappend options -include $dir
+}
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl {*}$options {*}$files
+read_sdc $sdc
+
+# The stages guide the equivalence check of the routed netlist.
+synthesize -stages [file join $out_dir stages]
+write_netlist [file join $out_dir netlist.v]
+
+# REPORTS
+report_results > [file join $out_dir results.txt]
+report_checks -path_count 10 > [file join $out_dir paths.txt]
+report_cell_usage > [file join $out_dir cells.txt]
+puts [format "synthesis %s (%s): worst setup slack %.1f ps, %d cells, %d macros" $top \
+  [join $parameters {, }] [worst_slack] [llength [get_cells *]] \
+  [llength [get_cells -filter is_macro==true *]]]
