@@ -8,6 +8,7 @@ MACRO_MODELS := rtl/common/sim/fakeram.f
 all: lint test elab
 
 include tools/tools.mk
+include tools/pnr.mk
 include formal/formal.mk
 include dv/mutants/equivalence/equivalence.mk
 

@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Print the sign-off figures of one laid-out build and fail on a missed rule or a missing report."""
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_signoff(path):
+    figures = {}
+    corners = {}
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in ("cells", "macros", "unrouted_nets"):
+            figures[words[0]] = int(words[1])
+        elif len(words) == 2 and words[0] == "area_um2":
+            figures[words[0]] = float(words[1])
+        elif len(words) == 3 and words[0] in ("setup_slack_ps", "hold_slack_ps"):
+            corners.setdefault(words[1], {})[words[0]] = float(words[2])
+        else:
+            raise ReportError(f"cannot read line '{line}' of {path}")
+    for name in ("cells", "area_um2", "macros", "unrouted_nets"):
+        if name not in figures:
+            raise ReportError(f"no {name} in {path}")
+    for corner in ("WC", "BC"):
+        for name in ("setup_slack_ps", "hold_slack_ps"):
+            if name not in corners.get(corner, {}):
+                raise ReportError(f"no {name} for corner {corner} in {path}")
+    return figures, corners
+
+
+def read_drc(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    metrics = json.loads(path.read_text())
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    return int(metrics[key])
+
+
+def read_result(path, pattern):
+    """The one line that a check step leaves, matched whole."""
+    if not path.is_file():
+        raise ReportError(f"missing result {path}")
+    match = re.fullmatch(pattern, path.read_text().strip())
+    if not match:
+        raise ReportError(f"cannot read {path}")
+    return match.group(1)
+
+
+def read_proofs(path, build):
+    """Exit status of each proof of the equivalence step: RTL to synthesized, synthesized to routed."""
+    if not path.is_file():
+        raise ReportError(f"missing result {path}")
+    proofs = {}
+    for text in path.read_text().splitlines():
+        match = re.fullmatch(rf"equivalence {build} (rtl|routed) exit (\d+)", text.strip())
+        if not match:
+            raise ReportError(f"cannot read line '{text}' of {path}")
+        proofs[match.group(1)] = int(match.group(2))
+    for proof in ("rtl", "routed"):
+        if proof not in proofs:
+            raise ReportError(f"no {proof} proof in {path}")
+    return proofs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--work", required=True, type=Path, help="folder of synthesis and eq")
+    parser.add_argument("--reports", required=True, type=Path, help="the flow's reports")
+    parser.add_argument("--logs", type=Path, help="the flow's logs (default beside reports)")
+    args = parser.parse_args()
+    logs = args.logs or Path(str(args.reports).replace("/reports/", "/logs/"))
+
+    failed = False
+
+    def line(check, value, passed=None):
+        nonlocal failed
+        verdict = "" if passed is None else ("PASS " if passed else "FAIL ")
+        failed |= passed is False
+        print(f"{verdict}pnr {args.build} {check} {value}")
+
+    def read(check, reader, *reader_args):
+        try:
+            return reader(*reader_args)
+        except (ReportError, ValueError, OSError) as error:
+            line(check, error, False)
+            return None
+
+    # LAYOUT
+    signoff = read("signoff", read_signoff, args.reports / "gctp_signoff.rpt")
+    if signoff is not None:
+        figures, corners = signoff
+        line("cells", figures["cells"])
+        line("area_um2", f"{figures['area_um2']:.1f}")
+        line("macros", figures["macros"])
+        for corner in ("WC", "BC"):
+            for name in ("setup_slack_ps", "hold_slack_ps"):
+                slack = corners[corner][name]
+                line(f"{corner} {name}", f"{slack:.1f}", slack >= 0.0)
+        line("unrouted_nets", figures["unrouted_nets"], figures["unrouted_nets"] == 0)
+    drc = read("drc_violations", read_drc, logs / "5_2_route.json")
+    if drc is not None:
+        line("drc_violations", drc, drc == 0)
+
+    # NETLIST CHECKS
+    proofs = read("equivalence", read_proofs, args.work / "eq.txt", args.build)
+    if proofs is not None:
+        for proof in ("rtl", "routed"):
+            status = proofs[proof]
+            line(f"equivalence_{proof}", "proved" if status == 0 else f"not proved (exit {status})",
+                 status == 0)
+    xstart = read("xstart_controls", read_result, args.work / "xstart.txt",
+                  rf"xstart {args.build} (known|failed)")
+    if xstart is not None:
+        line("xstart_controls", xstart, xstart == "known")
+    gate_test = read("gate_test", read_result, args.work / "gate_test.txt",
+                     rf"gate_test {args.build} (\S+ (?:passed|failed))")
+    if gate_test is not None:
+        line("gate_test", gate_test, gate_test.endswith(" passed"))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
