@@ -51,7 +51,7 @@ pnr-%:
 pnr-synth-%:
 	@mkdir -p $(PNR_DIR)/$*/synth
 	@set -o pipefail; \
-	gatesyn tools/pnr_synth.tcl gctp_core rtl/$*.f syn/pnr/gctp_pnr.sdc $(PNR_DIR)/$*/synth \
+	SYNTH_STAGES=1 gatesyn tools/synth.tcl gctp_core rtl/$*.f syn/pnr/gctp_pnr.sdc $(PNR_DIR)/$*/synth \
 	  $(PNR_CORES) $(PNR_PARAMS_$*) 2>&1 | tee $(PNR_DIR)/$*/synth.log | grep '^synthesis'
 	@if grep -E 'SDC-00[23]|FLOW-042|^ERROR' $(PNR_DIR)/$*/synth.log; then \
 	  echo "FAIL pnr synthesis $* (see $(PNR_DIR)/$*/synth.log)"; \

@@ -72,7 +72,12 @@ foreach parameter $parameters {
 read_rtl {*}$options {*}$files
 read_sdc $sdc
 
-synthesize
+# The stages guide the equivalence check of a laid-out netlist, so the layout flow asks for them.
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -stages [file join $out_dir stages]
+} else {
+  synthesize
+}
 write_netlist [file join $out_dir netlist.v]
 
 # REPORTS
