@@ -241,7 +241,8 @@ module tb;
       phase_count = (phase_count + 1) % PHASES;
       goal = gates_ended + GATES / 2;
       while (gates_ended < goal) crossing();
-      if (epoch % 2 == 1) reference_reset(epoch == 3);
+      // the short reset only where the reference clock is slower than the core clock, as specified
+      if (epoch % 2 == 1) reference_reset(epoch == 3 && ref_half > 5);
       goal = gates_ended + GATES / 2;
       while (gates_ended < goal) crossing();
       repeat (LATENCY + 2) @(negedge clk);
