@@ -1,5 +1,7 @@
 # Grimstad-CTP
 
+Release 1.0.
+
 Grimstad-CTP is a central trigger processor IP block. On every bunch crossing it decides which
 collisions are kept, applies all dead-time, sends a 16-bit timing word to each of 32 ports and counts
 what it did per luminosity block. It is written in Verilog-2005 with assertions in bound
@@ -49,7 +51,9 @@ Built and tested in this release, central build:
 - Calibration arbiter: round robin over 32 requesters into the calibration bunch group on selected
   turns, one calibration input per partition.
 - Readout builder: records of up to five crossings around each L1A, a 16-record queue over an
-  80-crossing store, readout busy, AXI4-Stream master.
+  80-crossing store, AXI4-Stream master. Readout busy follows the queue entries really held, with a
+  reserve for the records of the decision in flight, so the queue absorbs sink stalls as well as
+  bursts of L1As.
 - Frequency meter against the 100 MHz reference and busy monitor per port.
 - AXI4-Lite register block with shadow copies and host access to every table.
 
@@ -78,24 +82,27 @@ tests and a second testbench whose expectations are computed from the specificat
 
 ## Building and testing
 
-The test command is `make lint test elab mutants`, which `.ci/run` runs.
+The test command is `.ci/run`, which installs what it needs and runs `make lint test elab coverage
+formal mutants`, printing the wall and CPU minutes of each target and of the whole run.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the central and stand-alone builds, and the formatter check |
-| `make test` | every test in `dv/tests.list`, unit and top level, on the seeds that CI takes (`seed=`) |
+| `make test` | every test in `dv/tests.list`, unit and top level, on the seeds that CI takes (`seed=`), each from a random start state of its design drawn from the seed |
 | `make test-NAME` | one registered test on its CI seeds |
 | `make test-long`, `make test-long-NAME` | every seed (`seed=` and `long=`) of every test or of one test, logs in `build/test-long` |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv`, for units whose own tests pass, with the equivalence proofs of surviving rows |
+| `make coverage` | every registered testbench built in Verilator with line, branch and user coverage and run on its CI seeds from a random start state; lines and branches of `rtl/` against 90%, and the test plan's cover goals |
+| `make formal` | every SymbiYosys task at the formal size in one run; each task's result, engine, depth or induction length and CPU time in `build/formal/formal.log` |
+| `make planted` | the deliberate test bugs of `formal/planted.tsv`, each on a copy of the RTL, against its proof and its assertion (outside CI) |
+| `make mutants` | the mutant table `dv/mutants/mutants.tsv`, with the equivalence proofs of surviving rows |
 | `make mutants-equivalence` | the equivalence proofs alone |
 | `make mutants-draw` | adds drawn rows to the mutant table (`MUTANT_FILES` limits the draw to some sources) |
-| `make formal` | SymbiYosys proofs at the formal size (`formal/*/*.sby`) |
 | `make prescale-accuracy` | the prescale accuracy measurement |
 | `make synth` | full-size synthesis of both builds at 400 MHz, slow corner, one after the other |
 | `make synth-central`, `make synth-standalone` | the same for one build |
 | `make synth-MODULE` | synthesis of one module with `syn/unit.sdc` |
-| `make coverage` | line and branch coverage of `rtl/` over the registered tests, against 90% (does not pass yet, see the known issues) |
+| `make pnr`, `make pnr-standalone`, `make pnr-central` | synthesis, place and route on ASAP7 at reduced sizes, equivalence, start from unknown values and a top-level test of the netlist (outside CI) |
 
 The tools used for each step are listed in `tools/README.rst`.
 
@@ -103,10 +110,12 @@ The tools used for each step are listed in `tools/README.rst`.
 
 CI takes one seed of every top-level scenario and the unit-test seeds. `make test-long` adds seed
 2 of `top_random`, `top_count_random`, `top_readout_window_change`, `top_cal_partitions`,
-`top_cal_round_robin`, `top_cal_relock`, `top_mon_freq`, `top_mon_busy`, `regs`, `timing` and
-`aligner`, seeds 2 and 3 of `counters`, and the stand-alone runs `sa_random_long` and
-`sa_count_random_long` (blocks of 2 to 10 orbits). We run it before a release and after changes to
-the core or the top-level testbench.
+`top_cal_round_robin`, `top_cal_relock`, `top_mon_freq`, `top_mon_busy`, `regs`, `timing`,
+`aligner`, `histogram_small` and `prescaler_accumulator`, seeds 2 and 3 of `counters`, seeds 3 to
+5 of `histogram` and 3 and 5 of `monitor`, and the long scenarios `sa_random_long` and
+`sa_count_random_long` (blocks of 2 to 10 orbits), `sa_mon_record_queue` (the block-record queue
+filled and read at ten boundaries) and `top_ro_window_boundary_long` (22 window changes at block
+boundaries). We run it before a release and after changes to the core or the top-level testbench.
 
 ## Measured results
 
@@ -115,73 +124,108 @@ Measured on this release with the make target named in each row.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency, aligner output to timing word | exactly 8 crossings for every item, port and configuration | 8 crossings on every port for all 1,024 items over three configurations, and in every other top-level test | `make test-top_latency` |
-| counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random` (seeds 1 and 2, blocks of 2 to 10 orbits, at least six blocks each), `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views | `make test-long-top_count_random`, `make test-top_count_flush`, `make test-top_count_orbit_errors`, `make test-top_count_switch` |
-| counting in the stand-alone build, the same check | zero mismatches | 0 mismatches in `sa_count_random` (three blocks of 2 to 3 orbits) and `sa_count_random_long` (seven blocks of 2 to 10 orbits) | `make test-sa_count_random`, `make test-long-sa_count_random_long` |
-| slave-mode readout: upstream dead-time 0, an upstream L1A on every crossing, `tready` low | no record lost or duplicated with `SA_BUSY_THRESH` set for the round trip | 0 lost, 0 duplicated, `readout_overflow` clear, with links of 7 and 5 cycles and of 18 and 12 cycles; with too small a threshold records are lost and `readout_overflow` is set, as the specification allows | `make test-sa_slave_readout`, `make test-sa_slave_readout_links`, `make test-sa_slave_readout_small` |
-| dead-time correction factors from counts and from per-bunch dead-time | reproduced exactly from the hardware counts, and agreeing within the test plan's binomial tolerance | both factors of every luminosity item reproduced to 1e-9; 12 of 15 and 20 of 20 agreement checks made and passed (blocks cut by a re-lock are not checked for agreement) | `make test-top_count_orbit_errors`, `make test-top_count_switch` |
-| counter engine against an independent count | zero mismatches | 0 mismatches over about 120,000 closed-set and 35,000 open-set values per seed at the central size and 250,000 at the formal size | `make test-counters`, `make test-counters_small` |
-| prescale accuracy, random mode, 100,000 TBPs | within 3 sigma of 1/P | P = 1: exact; 1.5: -0.98 sigma; 7.25: -1.01 sigma; 1,000: -1.10 sigma (distinct seeds); -0.37, -0.03 and -1.20 sigma with zero seeds written | `make prescale-accuracy` |
-| prescale accuracy, deterministic mode | exact | floor(K/P) exactly for P = 1, 1.5, 7.25 and 1,000 | `make prescale-accuracy` |
+| counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random`, `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views | `make test-top_count_random` and likewise |
+| counting in the stand-alone build, the same check | zero mismatches | 0 mismatches in `sa_count_random` (three blocks of 2 to 3 orbits) | `make test-sa_count_random` |
+| slave-mode readout: upstream dead-time 0, an upstream L1A on every crossing, `tready` low | no record lost or duplicated with `SA_BUSY_THRESH` set for the round trip | 0 lost, 0 duplicated, `readout_overflow` clear, with links of 7 and 5 cycles and of 18 and 12 cycles; with too small a threshold records are lost and `readout_overflow` is set, as the specification allows | `make test-sa_slave_readout`, `make test-sa_slave_readout_links`, `make test-sa_slave_readout_small`, `make test-sa_slave_busy_drops` |
+| dead-time correction factors from counts and from per-bunch dead-time | reproduced exactly from the hardware counts, and agreeing within the test plan's binomial tolerance | both factors of every luminosity item reproduced to 1e-9; blocks cut by a re-lock are not checked for agreement | `make test-top_count_orbit_errors`, `make test-top_count_switch` |
+| prescale accuracy, random mode, 100,000 TBPs | within 3 sigma of 1/P | P = 1: exact; 1.5: -0.98 sigma; 7.25: -1.01 sigma; 1,000: -1.10 sigma | `make prescale-accuracy` |
+| prescale accuracy, deterministic mode | exact | floor(K/P) exactly for P = 1, 1.5, 7.25 and 1,000, and over 2^24 TBPs per item with the accumulators past 2^32 | `make prescale-accuracy`, `make test-prescaler_accumulator` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
-| core proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit: TAV implies TAP, TAP implies TBP, busy masks, L1A rules, configuration changes only at a block's first event, timing word of an event exactly 8 crossings after its veto result and its sources taken from the aligner | proved | unbounded proofs pass (9 tasks) | `make formal` |
-| conservation: every event counted in exactly one block across flush and bank swap | proved | bounded proofs of the L1A counter of a partition and of one input counter pass at 290 cycles, covering a block, its drain, a closed read and the next boundary | `make formal` |
-| records neither lost nor duplicated | proved | bounded proof passes at 100 cycles (lock, the first records, any `tready`) | `make formal` |
-| isolation: a masked busy never vetoes, a calibration grant sets only its own partition's input | proved | unbounded proofs pass | `make formal` |
-| veto proof: no L1A inside dead-time or beyond a bucket | proved | bounded proof at 120 cycles | `make formal` |
-| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +242.5 ps by the synthesis estimate, 2,131,059 cells, 290 RAM macros | `make synth-central` |
-| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +66.6 ps by the synthesis estimate, 859,966 cells, 260 RAM macros | `make synth-standalone` |
-| mutants of the units in `dv/mutants/units_ready.list` | every one killed, proved equivalent or waived (at most two) | 39 rows of 13 units: 29 killed, 8 proved equivalent, 2 waived (m030, a register-index default that no read takes, whose proof is too slow for the run; m031, a counter-engine add enable whose extra loads reach no write) | `make mutants` |
-| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps, readout builder +305.8 ps, calibration arbiter +191 ps, monitors +382 ps | `make synth-gctp_counters` and likewise |
+| readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 26 tasks pass in 30.1 CPU minutes. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by PDR (bucket limits 5 to 32 on the word through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation) and p6 (records) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
+| line and branch coverage of `rtl/` over every registered testbench | 90% of lines and of branches, cover goals reached | lines 99.9% (3,199 of 3,203) and branches 99.9% (1,275 of 1,276) over 113 runs of every registered testbench; every model goal and all 11 cover properties of the checkers reached; 149 line points and 38 branches excluded, each with its reason. In the CI run below the target failed on the `monitor` unit test, whose short reference reset was then driven with a reference clock faster than the core clock, outside the specification; the test was corrected and the target rerun alone | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 43 rows of 16 units: 32 killed, 10 proved equivalent, 1 waived (m031, whose proof passes but takes about 22 CPU-minutes); 25.2 CPU minutes | `make mutants` |
+| CI time | about 30 minutes on 8 cores and at most 180 CPU minutes | 48.9 minutes wall and 196.7 CPU minutes for the six targets: lint 0.5, test 42.8, elab under 0.1, coverage 90.9, formal 37.3, mutants 25.2. A second coverage run shared the machine for the last 30 minutes of it. Missed, see the known issues | `.ci/run` |
+| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +191.9 ps by the synthesis estimate, 2,128,851 cells, 290 RAM macros | `make synth-central` |
+| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +315.2 ps by the synthesis estimate, 862,384 cells, 260 RAM macros | `make synth-standalone` |
+| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | readout builder +369.8 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, register block +799.2 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps | `make synth-gctp_readout` and likewise |
+
+### Layout
+
+Both builds are laid out on ASAP7 at reduced sizes from the same RTL, set by core parameters in
+`syn/pnr/sizes.mk`: 64 items, 8 terms, a 256-crossing orbit and 4 timing ports, with one partition
+and 4 input ports in the stand-alone build and four partitions and 2 input ports in the central
+one. Each keeps every unit, both counter sets with their four banks, the histogrammer, the readout
+store and every RAM macro kind of its full size. The settings are in `syn/pnr/config.mk` and the
+constraints in `syn/pnr/gctp_pnr.sdc` (core clock 2.5 ns, reference clock 10 ns, asynchronous,
+separate minimum and maximum delays on every port). Each layout takes 20 to 30 minutes on four
+cores, so `make pnr` runs outside CI. Each step was run through its own target of `make pnr-BUILD`
+and the figures read by `syn/pnr/report.py`. The layouts were made before the last timing change
+of the readout builder and were not redone: the central build's synthesis then missed 2.5 ns by
+13.0 ps on the path that change shortened, and the layout's repair closed it. The stand-alone
+build synthesized from this release's RTL has 267,867 cells and +359.0 ps
+(`make pnr-synth-standalone`).
+
+| figure | stand-alone | central |
+| --- | --- | --- |
+| cells after synthesis | 267,756 | 257,166 |
+| cells after routing (no taps or fillers) | 326,098 | 295,442 |
+| cell and macro area / die area (um2) | 102,813 / 281,102 | 93,946 / 260,557 |
+| RAM macros | 31 | 29 |
+| worst setup / hold slack, WC (ps) | +506.9 / +43.2 | +527.9 / +44.9 |
+| worst setup / hold slack, BC (ps) | +1077.7 / +5.4 | +1049.6 / +6.0 |
+| unrouted nets, router DRC violations | 0, 0 | 0, 0 |
+| routed netlist equal to synthesized netlist | proved | proved |
+| synthesized netlist equal to RTL | no answer in 3,600 s (see known issues) | no answer in 3,600 s |
+| control outputs known after reset from an unknown start | yes | yes |
+| top-level test of the synthesized netlist | not run (see known issues) | not run |
 
 ## Known issues
 
-- `make coverage` exists but does not pass. Under Verilator every registered testbench compiles,
-  but the top-level and stand-alone scenarios were not run to the end: their scenario code builds
-  into one very large coroutine that compiles only without optimization, and then runs several
-  times slower than the simulator. `veto_standalone` fails from a random initial state in
-  Verilator (an item table entry the testbench expects to be zero reads back nonzero), which is not
-  yet explained. The 16 unit tests that did run covered 99.7% of their lines and 98.5% of their
-  branches, which is not a figure for the whole RTL. Verilator 5.052 gives `$past` of a signal
-  declared inside a generate loop the value of the first iteration, and `a_results_held` of the
-  veto checker still uses such a signal.
-- `make pnr` does not exist yet. The synthesis figures are estimates without layout.
-- CI time: `.ci/run` took 26 minutes on 8 jobs with 174 CPU minutes (`make test` 147.5 of them,
-  70 tests), so on 2 cores it is expected to take about 90 minutes, inside its limit but over the
-  hour we aim at. CI already keeps only one seed of each top-level scenario; the set-up of every
-  top-level scenario (about 72,000 cycles) is most of what remains.
-- Mutants m030 (register block) and m031 (counter engine) are waived, with their reasons in
-  `dv/mutants/waivers.list`. m030 has an equivalence proof job that is too slow for the mutant run;
-  no proof was run for m031. Both waivers are now used.
-- The histogrammer and monitoring-port rows (m034 to m037) are drawn and have their catching tests
-  and proof, but their units are not in the mutant run: the tests that catch them take about five
-  CPU minutes a mutant. A short scenario that closes one block with every histogram channel
-  selected and reads both views at random start bins would let them join.
-- No registered test reads the open counter set across a block boundary after the first drain, and
-  the counter engine's zero answer for an open read in flight at the change-over is reached only in
-  the counter engine's unit test.
-- Stand-alone build: the phase of a mode change after the crossing lock and the timing of a
-  `SA_BUSY_THRESH` write on `busy_out` are pinned by the model's own tests only, because in the
-  top-level tests another cause always holds `busy_out` at those edges. An upstream L1A inside the
-  local simple dead-time was not seen in slave mode. The CI seeds of `sa_random` and
-  `sa_count_random` use blocks of 2 to 3 orbits; blocks of 2 to 10 orbits run in `make test-long`.
-- The conservation and record proofs are bounded (290 and 100 cycles). A full record queue and a
-  store near its limit are reached in simulation only. L1A implies TAV, the aligner latency, and the
-  dead-time and bucket limits through the core did not close as proofs; they run as concurrent
-  assertions in every top-level test, and the veto-level dead-time and bucket proof is bounded at
-  120 cycles. No proof covers the stand-alone build's pattern generator or slave mode.
-- `make formal` was run task by task, not end to end in one run, and its tasks take about ten
-  minutes each on a loaded machine. The core checker changed for the stand-alone build; its nine
-  formal tasks read the same 62 assertions in the formal build, but were not rerun.
-- The readout busy rule is conservative: busy rises once the oldest queued record is about 71
-  crossings old, however few slots are really in use.
-- After `ORBIT_NUMBER` wraps at 2^32 (about 4.4 days) the calibration turn follows the count since
-  the lock until the next REGS swap.
-- Saturation of the packed histogram view (a bin over 65,535) and a full block-record queue
-  (`record_lost`) are modelled but not reached in simulation.
-- The re-lock exception of the calibration turn is covered by `top_cal_relock` only.
+- CI time: `.ci/run` took 48.9 minutes and 196.7 CPU minutes on 8 cores, against the aim of about
+  30 minutes and at most 180 CPU minutes. `make coverage` alone took 90.9 CPU minutes, because it
+  runs every top-level scenario and the reference model a second time, now in Verilator, and
+  builds both top-level testbenches with coverage (about 20 CPU minutes). On 2 cores the run is
+  expected to need about 100 minutes, inside the 120-minute limit but with little margin. In that
+  run `make formal` passed all 26 tasks but failed its own budget of 35 CPU minutes at 37.3, with a
+  second coverage run sharing the machine; run alone afterwards it passed all 26 tasks in
+  30.1 CPU minutes and 5.2 minutes wall (`make formal`). With that figure the six targets add up to
+  about 190 CPU minutes, so `make coverage` still needs to shed about a quarter of its time.
+- Layout size: the reduced builds have 267,756 (stand-alone) and 257,166 (central) cells after
+  synthesis, against the aim of about 150,000. The histogrammer, monitoring port, readout builder
+  and register file barely shrink with the parameters, and no parameter leaves a unit out, so no
+  unit was laid out alone. Both layouts meet every routing and timing rule at this size.
+- Layout equivalence: the routed netlists are proved equal to the synthesized ones, but the
+  synthesized netlists against the RTL ended with no answer (exit 2) after 3,600 s for both builds.
+  The checker finds no partner for about 1,830 registers that synthesis merged or found constant. A
+  unit-by-unit proof was not set up.
+- Gate-level test: the top-level test of the synthesized netlist does not build, because the
+  testbench and the model know only the two full-size builds and no scenario fits the reduced
+  sizes. In a trial on local copies, the stand-alone netlist gave logs identical to the RTL over
+  32,131 cycles. The central netlist answered PS_SEED writes in 6 cycles where the RTL took 10,
+  probably because it was synthesized before the PS_SEED write phases changed. That was not rerun,
+  and the model disagreed with the RTL at the reduced sizes, which is not explained.
+- L1A implies TAV is proved only to 200 cycles (20 crossings), and the aligner latency
+  (`a_p5_align_latency`) is not proved. Both run as assertions in every top-level test.
+- The deliberate dead-time and bucket bugs (p2, p2b) fail their assertions and the induction of
+  the unbounded proof, but no counterexample from reset was found. The first non-zero dead-time
+  or bucket takes effect after the first 12-crossing orbit, so the shortest one is about 170 cycles,
+  and the bounded search was stopped at 164 and 149 cycles after 13 CPU minutes.
+- The records proof treats the store's slots as free values, so it holds for any slot state, but
+  no cover trace with the real slot allocator reaches the store at its limit. That would need about
+  800 cycles. A full queue of 16 records with `tready` low and readout busy is reached.
+- Mutant m031 (counter engine) is waived: its equivalence proof passes, but it takes about 22
+  CPU-minutes, more than the mutant run can spend. On a loaded machine `make mutants-equivalence`
+  runs past its 1,800 s limit on it.
+- The block-record queue keeps a record that arrives as a full queue gives one up, but the arrival
+  cycle is not visible at the ports. `sa_mon_record_queue` reaches the case and checks every later
+  read, in `make test-long` only.
+- `top_count_flush` does not catch the deliberate bug p5b (a front-counter clear that drops its
+  own cycle's increment), because its items never meet the flush cycle. `top_count_random` does.
+- The cover property `c_gate_ref_reset` of the monitor checker is also hit by the reset at the
+  start of each run, so its count says little.
+- The model adds one to the orbit number without the wrap at 2^32 when it predicts the
+  calibration turn. Simulation cannot reach that orbit, and the unit test of the arbiter checks the
+  wrap.
+- In a Verilator run that started every flop at zero (CI starts from random values), the model saw
+  `irq` as unknown for the whole run, so its `irq` check was idle there. The testbench's `irq` log
+  starts from an unknown value, and the cause is not yet found.
+- The CI seeds of `sa_random` and `sa_count_random` use blocks of 2 to 3 orbits. Blocks of 2 to 10
+  orbits run in `make test-long`.
+- No proof covers the stand-alone build's pattern generator or slave mode.
 - In the formal build (12-crossing orbit) the host hold window leaves two crossings per orbit for
   table and shadow writes, and a block lasts at least two orbits because the drain outlasts the
   first decision point.
-- Deterministic prescale accumulators near 2^32 are not reached in simulation.
-- The register block's and the stand-alone units' unit-test models were written by the designers of
-  those units from the specification.
+- The register block's and the stand-alone units' unit-test models were written by the designers
+  of those units from the specification.
