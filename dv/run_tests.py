@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import itertools
 import os
 import queue
 import re
@@ -184,6 +185,20 @@ def check_output(text, returncode, timed_out, timeout, need_pass):
     return None
 
 
+def pin_worker():
+    """Holds the calling worker thread to a CPU of its own, and with it every process the thread
+    starts. A simulation runs a second thread that mostly waits for the first, and unpinned it
+    takes a CPU of its own, which doubles the CPU time and saves little wall time."""
+    with PIN_LOCK:
+        number = next(PIN_NUMBERS)
+    cpus = sorted(os.sched_getaffinity(0))
+    os.sched_setaffinity(0, {cpus[number % len(cpus)]})
+
+
+PIN_NUMBERS = itertools.count()
+PIN_LOCK = threading.Lock()
+
+
 class Slots:
     """A compile cache for each worker, so that two simulations never write one cache at once."""
 
@@ -311,7 +326,9 @@ def main():
     known_failed = []
     cpu_total = 0.0
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(
+        max_workers=options.jobs, initializer=pin_worker
+    ) as pool:
         futures = {
             pool.submit(run_test, test, log_dir, sim_command, options.long, slots): test
             for test in selected

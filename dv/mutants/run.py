@@ -253,7 +253,9 @@ def main():
     killers = {}
     checks = {}
     proofs = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(
+        max_workers=options.jobs, initializer=run_tests.pin_worker
+    ) as pool:
         runs = {pool.submit(run_mutant, row, tests[row["test"]]): row for row in pending}
         for future in concurrent.futures.as_completed(runs):
             row = runs[future]
