@@ -320,16 +320,18 @@ Tests
        boundary waiting for the release
    * - ``top_count_flush``
      - items firing on every crossing whose counters are the last flushed (item 1023, busy input
-       31, partitions 2 and 3), ECR and L1A on every boundary crossing, a long block followed by
-       open-set reads right after the next boundary, a release at ORBIT-2 with open-set reads back
-       to back for the orbit the boundary waits, a release written while the drain runs, closed-set
-       and record reads and ``MON_STATUS`` reads across two boundaries, ``HIST_SEL`` rewritten
-       without and then with the HISTOGRAM group armed
+       31, partitions 2 and 3), in each of slots 0 to 6 one item firing on every crossing and one
+       prescaled, busy inputs 0 to 30 toggling at random, ECR and L1A on every boundary crossing,
+       a long block followed by open-set reads right after the next boundary, a release at
+       ORBIT-2 with open-set reads back to back for the orbit the boundary waits, a release
+       written while the drain runs, closed-set and record reads and ``MON_STATUS`` reads across
+       two boundaries, ``HIST_SEL`` rewritten without and then with the HISTOGRAM group armed
      - 6 blocks read whole, 4 boundaries with an L1A and an ECR, one waiting decision, 5,000
        open-set beats, 1 closed-set beat inside a drain, ``HIST_SEL`` held once and swapped once
-     - front counters near 255 when a boundary and a late release delay the flush, open reads
-       never above the block's own events and never waiting over 14 cycles, drain before the next
-       boundary, HISTOGRAM shadowing
+     - front counters near 255 when a boundary and a late release delay the flush, item counters
+       of every slot counting on every crossing, so also in the crossing of each flush and of the
+       set change-over, open reads never above the block's own events and never waiting over 14
+       cycles, drain before the next boundary, HISTOGRAM shadowing
    * - ``top_count_orbit_errors``
      - one-orbit automatic blocks read after the ``closed_ready`` interrupt: an early pulse, a
        missing pulse, a re-lock at crossing 2,000 of the first orbit of a block, and a core reset in
@@ -640,7 +642,8 @@ scenario and counts every cover property over all runs, and it gives every count
      - a frequency gate ends with its count stored
    * - ``gctp_monitor_chk``
      - ``c_gate_ref_reset``
-     - a frequency gate that a reference reset overlapped ends
+     - a frequency gate ends after a reference reset began inside it, the gate having started
+       after the core reset (the reset held from power-up does not count)
    * - ``gctp_monitor_chk``
      - ``c_busy_interval``
      - a busy fraction is updated at the end of an interval

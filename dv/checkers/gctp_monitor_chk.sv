@@ -80,6 +80,26 @@ module gctp_monitor_chk #(
     if (gate_good) edges_expected <= ref_edges - edges_at_start;
   end
 
+  // A reference reset that begins inside a gate counts for the cover only when the gate started
+  // after the core reset. The reset held from power-up overlaps the first gate too, and would hit
+  // the cover in every run.
+  logic gate_running = 1'b0;
+  logic ref_reset_before = 1'b1;
+  logic gate_reset_inside = 1'b0;
+
+  always_ff @(posedge clk) begin
+    ref_reset_before <= ref_reset_delay[4];
+    if (!rst_n) begin
+      gate_running <= 1'b0;
+      gate_reset_inside <= 1'b0;
+    end else if (gate_start) begin
+      gate_running <= 1'b1;
+      gate_reset_inside <= 1'b0;
+    end else if (gate_running && ref_reset_delay[4] === 1'b1 && ref_reset_before === 1'b0) begin
+      gate_reset_inside <= 1'b1;
+    end
+  end
+
   a_gate_left :
   assert property (gate_left_reg != 24'd0)
   else $error("frequency gate counter at zero");
@@ -164,7 +184,7 @@ module gctp_monitor_chk #(
   cover property (ev_freq_done);
 
   c_gate_ref_reset :
-  cover property (gate_start && gate_hit);
+  cover property (gate_start && gate_reset_inside);
 
   c_busy_interval :
   cover property (phase_locked && phase == 4'd3 && $changed(st_busy_fraction));

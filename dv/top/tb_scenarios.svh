@@ -1080,7 +1080,10 @@ endtask
 
 // Items that fire on every crossing, with their counters last in the flush order: item 1023
 // (TBP, TAP and TAV 1023, 2047 and 3071), busy input 31 (3503) and partitions 2 and 3 (3536 to
-// 3567). Blocks end by software close commands with early, late and racing releases.
+// 3567). Slots 0 to 6 each have one item on every crossing and one prescaled, and busy inputs 0
+// to 30 toggle, so that counts of every slot also arrive in the cycles where their front counters
+// are flushed and where the sets change over. Blocks end by software close commands with early,
+// late and racing releases.
 task automatic scenario_count_flush();
   logic [31:0] value;
   count_setup(400, 2500);
@@ -1091,6 +1094,10 @@ task automatic scenario_count_flush();
   image_item(1022, 0, 2, 8'h02);
   image_item(1021, 0, 2, 8'h04, 1856);
   image_item(1019, 0, 1, 8'h08, 384, 1);
+  for (int s = 0; s < 7; s++) begin
+    image_item(128 * s + 127 - s, 0, (s % 2) ? 3 : 0, 8'h10);
+    image_item(128 * s + 64 + s, 0, 1 + s % 2, 8'h20, 293 + 37 * s, s % 2);
+  end
   part_busy[2] = 32'h8000_0000;
   part_deadtime[1] = 2;
   ports_round_robin();
@@ -1105,6 +1112,8 @@ task automatic scenario_count_flush();
   for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
   bring_up_preloaded();
   u_sources.set_busy(32'h8000_0000);
+  u_sources.busy_random_mask = 32'h7FFF_FFFF;
+  u_sources.busy_rate = 3000;
   for (int q = 0; q < PARTS; q++) host.write(RegEcrPeriod + 20'h10 * q, 1);
   for (int q = 0; q < PARTS; q++) write_timed(RegEcrCtrl + 20'h10 * q, 0 | 1 << 16);
 
