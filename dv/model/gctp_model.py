@@ -9,7 +9,6 @@ import numpy as np
 
 import gctp_periphery
 import regmap as rm
-from regmap import ORBIT
 
 PHASES = 10
 LATENCY = 8
@@ -122,7 +121,7 @@ def parity64(v):
     return v & np.uint64(1)
 
 
-def mon_decode(addr):
+def mon_decode(addr, orbit):
     """Region of a monitoring-port beat address, or None where it is unmapped."""
     a = addr & 0xFFFFF8
     if a < MON_OPEN:
@@ -131,9 +130,9 @@ def mon_decode(addr):
         return ("open", (a - MON_OPEN) >> 3) if (a - MON_OPEN) >> 3 < COUNTERS else None
     if a in (MON_RECORD, MON_RECORD + 8):
         return ("record", (a - MON_RECORD) >> 3)
-    if MON_HIST <= a < MON_HIST + 8 * 24 * ORBIT:
+    if MON_HIST <= a < MON_HIST + 8 * 24 * orbit:
         return ("hist",) + divmod((a - MON_HIST) >> 3, 24)
-    if MON_PACKED <= a < MON_PACKED + 8 * 12 * ORBIT:
+    if MON_PACKED <= a < MON_PACKED + 8 * 12 * orbit:
         return ("packed",) + divmod((a - MON_PACKED) >> 3, 12)
     return None
 
@@ -849,12 +848,12 @@ class Model:
                                  self.waiting, self.decided, closed, ob, phase_err_cum[k])
                     continue
             else:
-                x = (x + 1) % ORBIT
+                x = (x + 1) % self.b.orbit
                 new_orbit = False
                 error = False
 
                 # LB DECISION
-                if x == ORBIT - DECIDE_BEFORE and not self.decided:
+                if x == self.b.orbit - DECIDE_BEFORE and not self.decided:
                     lb_orbits = max(1, self.regs.get("LB_ORBITS"))
                     due = self.close_pending or (self.regs.get("LB_CTRL") & 1
                                                  and orbits_in_block >= lb_orbits)
@@ -888,7 +887,7 @@ class Model:
                     error = True
                     self.bump("early_orbits")
                     self._status_set(ST_EARLY_ORBIT, tp)
-                    if cand is not None and cand[0] == x and k - cand[2] == ORBIT:
+                    if cand is not None and cand[0] == x and k - cand[2] == self.b.orbit:
                         cand = (x, cand[1] + 1, k)
                     else:
                         cand = (x, 1, k)
@@ -937,7 +936,7 @@ class Model:
                     e = ctrl & 0xFFF
                     due = False
                     ecr_requested[q] = False
-                    if self.ecr_request[q] and e < ORBIT:
+                    if self.ecr_request[q] and e < self.b.orbit:
                         due = True
                         ecr_requested[q] = True
                         self.ecr_request[q] = False
@@ -949,7 +948,7 @@ class Model:
                         else:
                             self.ecr_count[q] -= 1
                     ecr_pending[q] = None
-                    if due and e < ORBIT:
+                    if due and e < self.b.orbit:
                         guard = self.regs.get("ECR_GUARD", q)
                         lo = k + max(0, e - (guard & 0xFF))
                         hi = k + e + (guard >> 8 & 0xFF)
@@ -975,8 +974,8 @@ class Model:
         self.locked = locked
         prev1 = np.concatenate([[-1], self.x[:-1]])
         prev2 = np.concatenate([[-1, -1], self.x[:-2]])[:K]
-        self.pred1 = np.where(prev1 >= 0, (prev1 + 1) % ORBIT, -1)
-        self.pred2 = np.where(prev2 >= 0, (prev2 + 2) % ORBIT, -1)
+        self.pred1 = np.where(prev1 >= 0, (prev1 + 1) % self.b.orbit, -1)
+        self.pred2 = np.where(prev2 >= 0, (prev2 + 2) % self.b.orbit, -1)
         self.pred1[~locked] = -1
         self.pred2[~locked] = -1
 
@@ -1100,11 +1099,11 @@ class Model:
     def _orbit_pulse(self, k, tp):
         """Orbit pulse of crossing k from the source in use, local or upstream."""
         b = self.regs.get("SA_UPSTREAM") & 0xFFF
-        if b >= ORBIT:
+        if b >= self.b.orbit:
             b = 0
         self.up_b[k] = b
         if k >= 2 and self.up_bcr[k - 2]:
-            d = (ORBIT - 2 - b) % ORBIT or ORBIT
+            d = (self.b.orbit - 2 - b) % self.b.orbit or self.b.orbit
             self.up_pulses.add(k + d)
             self.bump("upstream_bcr_pulses")
         if self.lock is None:
@@ -1240,7 +1239,7 @@ class Model:
             return data
         entry = self.pattern_entry[ks]
         table, known = cfg.tables["PATTERN"]
-        row = np.maximum(entry, 0) * self.b.in_ports + p
+        row = np.maximum(entry, 0) * rm.PATTERN_PORTS + p
         playing = entry >= 0
         if np.any(playing & ~known[row]):
             raise ModelError("block %d: pattern entry %d of port %d played but never written"
@@ -1480,7 +1479,7 @@ class Model:
             # is granted on the orbit count the flywheel predicted.
             if self.pred1[n] < 0:
                 continue
-            orbit = int(self.orbit_no[n - 1]) + (1 if self.pred1[n] == 0 else 0)
+            orbit = (int(self.orbit_no[n - 1]) + (1 if self.pred1[n] == 0 else 0)) & M32
             if orbit % modulus != turn >> 16:
                 continue
             bg_data, bg_known = cfg.tables["BUNCH_GROUP"]
@@ -1617,7 +1616,7 @@ class Model:
             data = np.where(valid, self.cap_data[p, jj], 0).astype(np.uint32)
             tag = self.cap_tag[p, jj].astype(np.int64)
             number = np.where(ks == self.lock, 0, self.pred1[ks])
-            tag_err = valid & (number >= 0) & (tag != (number + offset) % ORBIT)
+            tag_err = valid & (number >= 0) & (tag != (number + offset) % self.b.orbit)
             v64 = (self.cap_data[p, jj].astype(np.uint64)
                    | (self.cap_tag[p, jj].astype(np.uint64) << np.uint64(32))
                    | (self.cap_par[p, jj].astype(np.uint64) << np.uint64(44)))
@@ -1938,7 +1937,8 @@ class Model:
         tav = self.tav[ks][:, members]
         numbers = self.x[ks]
         orbits = int((numbers == 0).sum())
-        vetoed = np.bincount(numbers, weights=self.veto_src[ks, q].any(axis=1), minlength=ORBIT)
+        vetoed = np.bincount(numbers, weights=self.veto_src[ks, q].any(axis=1),
+                             minlength=self.b.orbit)
         live = 1.0 - vetoed / max(orbits, 1)
         from_items = {}
         from_bunches = {}
@@ -1947,7 +1947,7 @@ class Model:
             if taps == 0:
                 continue
             from_items[str(i)] = float(tav[:, n].sum()) / taps
-            a = np.bincount(numbers, weights=tap[:, n], minlength=ORBIT)
+            a = np.bincount(numbers, weights=tap[:, n], minlength=self.b.orbit)
             from_bunches[str(i)] = float((a * live).sum() / a.sum())
         return from_items, from_bunches
 
@@ -2017,12 +2017,12 @@ class Model:
             ks = np.nonzero(self.block_of == b)[0]
             numbers = self.x[ks]
             cfg = self.blocks[b]
-            bins = np.zeros((CHANNELS, ORBIT), dtype=np.int64)
+            bins = np.zeros((CHANNELS, self.b.orbit), dtype=np.int64)
             known = np.ones(CHANNELS, dtype=bool)
             for c in range(CHANNELS):
                 series, known[c] = self._channel_series(cfg.reg("HIST_SEL", c), ks)
                 if series.any():
-                    bins[c] = np.bincount(numbers[series], minlength=ORBIT)
+                    bins[c] = np.bincount(numbers[series], minlength=self.b.orbit)
                 if not known[c]:
                     self.bump("hist_channels_unchecked")
             self.mon_hists[b] = (bins, known)
@@ -2134,9 +2134,9 @@ class Model:
                 f["seen"] = True
                 self._check_factor(f)
         for b, seen in self.mon_read_sets.items():
-            if len(seen["closed"]) == COUNTERS and len(seen["packed"]) == 12 * ORBIT:
+            if len(seen["closed"]) == COUNTERS and len(seen["packed"]) == 12 * self.b.orbit:
                 self.bump("blocks_read_whole")
-            if len(seen["hist"]) == 24 * ORBIT:
+            if len(seen["hist"]) == 24 * self.b.orbit:
                 self.bump("blocks_read_32bit")
 
     def _admit_pushes(self, until):
@@ -2218,7 +2218,7 @@ class Model:
                 self.error(where + ": RDATA unknown")
                 last = taken
                 continue
-            region = mon_decode(addr) if well_formed else None
+            region = mon_decode(addr, self.b.orbit) if well_formed else None
             if region is not None and self._held_across_change(valid, taken):
                 self.bump("mon_%s_beats_held_across_change" % region[0])
             if pending is not None and region != ("record", 1):
@@ -2447,7 +2447,7 @@ class Model:
             return
         # After a re-lock some bunches occur once less than the N orbits of the block, so the
         # per-bunch factor is biased and the two need not agree.
-        visits = np.bincount(self.x[ks], minlength=ORBIT)
+        visits = np.bincount(self.x[ks], minlength=self.b.orbit)
         if (visits != int((self.x[ks] == 0).sum())).any():
             self.bump("factor_agreements_skipped")
             return
@@ -2794,7 +2794,7 @@ class Model:
     def _hold_windows(self, seg):
         """Host hold windows as (first cycle, first cycle after) of their crossings."""
         x = self.x
-        inside = self.locked & ((x >= ORBIT - HOLD_BEFORE) | (x <= HOLD_LAST))
+        inside = self.locked & ((x >= self.b.orbit - HOLD_BEFORE) | (x <= HOLD_LAST))
         edges = np.diff(np.concatenate([[0], inside.astype(np.int8), [0]]))
         starts = np.nonzero(edges == 1)[0]
         ends = np.nonzero(edges == -1)[0]
@@ -2919,6 +2919,15 @@ COVER_GOALS = {
                             "readout_queue_full": 3},
     "sa_slave_lock_l1a": {"upstream_locks": 1, "upstream_dropped": 1, "records": 2,
                           "records_window_2": 2},
+    "gate_level": {"boundaries": 3, "crossings_compared": 3000, "table_writes": 1000, "l1a": 40,
+                   "records": 30, "veto_source_0": 10, "veto_source_2": 10, "veto_source_3": 10,
+                   "mon_closed_beats": 1500, "mon_packed_beats": 6144, "factor_checks": 1},
+}
+
+# Goals that only the stand-alone build can reach, on top of those of the scenario
+STANDALONE_COVER_GOALS = {
+    "gate_level": {"pattern_events": 500, "slave_l1a": 5, "upstream_locks": 1,
+                   "busy_out_edges": 10},
 }
 
 
@@ -2963,6 +2972,8 @@ def main(argv=None):
             shown.add(key)
             print("NOTE " + text)
     goals = dict(COVER_GOALS.get(model.scenario, {}))
+    if model.b.standalone:
+        goals.update(STANDALONE_COVER_GOALS.get(model.scenario, {}))
     for spec in args.cover:
         name, _, minimum = spec.partition("=")
         goals[name] = int(minimum or 1)

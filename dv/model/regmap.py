@@ -4,6 +4,7 @@ RGENS = 4
 PGENS = 2
 HIST_CHANNELS = 48
 PATTERN_ENTRIES = 256
+PATTERN_PORTS = 8  # words per pattern entry
 ID_VALUE = 0x47435450
 
 # LB_ARM groups
@@ -155,8 +156,9 @@ def _build_tables(build):
         TableSpec("BUNCH_GROUP", 0x40000, build.orbit, 0xFFFF, GRP_BUNCH_GROUP),
     ]
     if build.standalone:
-        # The pattern table swaps with the REGS group.
-        tables.append(TableSpec("PATTERN", 0x50000, PATTERN_ENTRIES * build.in_ports,
+        # The pattern table swaps with the REGS group. Word 8k + p is port p of entry k in every
+        # build, so a build with fewer than 8 ports has words of absent ports in its range.
+        tables.append(TableSpec("PATTERN", 0x50000, PATTERN_ENTRIES * PATTERN_PORTS,
                                 0xFFFFFFFF, GRP_REGS))
     return tables
 
@@ -206,7 +208,12 @@ CENTRAL = Build("central", items=1024, terms=256, parts=4, in_ports=12, tw_ports
                 standalone=False, drain_limit=240)
 STANDALONE = Build("standalone", items=256, terms=256, parts=1, in_ports=8, tw_ports=8,
                    orbit=3564, standalone=True, drain_limit=71)
-BUILDS = {b.name: b for b in (CENTRAL, STANDALONE)}
+# The reduced builds of the layout, for the gate-level test
+STANDALONE_PNR = Build("standalone_pnr", items=64, terms=8, parts=1, in_ports=4, tw_ports=4,
+                       orbit=256, standalone=True, drain_limit=71)
+CENTRAL_PNR = Build("central_pnr", items=64, terms=8, parts=4, in_ports=2, tw_ports=4, orbit=256,
+                    standalone=False, drain_limit=240)
+BUILDS = {b.name: b for b in (CENTRAL, STANDALONE, STANDALONE_PNR, CENTRAL_PNR)}
 
 # The central build, for code that does not ask for a build
 ORBIT = CENTRAL.orbit
@@ -276,6 +283,8 @@ class Banks:
         bank = self.shadow(spec.group)
         if not self.known[spec.name][bank, entry]:
             return None
+        if spec.name == "PATTERN" and entry % PATTERN_PORTS >= self.build.in_ports:
+            return None  # the specification gives no contents for the words of absent ports
         return int(self.data[spec.name][bank, entry])
 
     def flip(self, group):

@@ -1,7 +1,24 @@
 package gctp_tb_pkg;
-  localparam int ORBIT = 3564;
-`ifdef GCTP_STANDALONE
+  // The two reduced builds are those of the layout, for the gate-level test.
+`ifdef GCTP_PNR_STANDALONE
+  localparam string BUILD = "standalone_pnr";
+  localparam int ORBIT = 256;
+  localparam int ITEMS = 64;
+  localparam int TERMS = 8;
+  localparam int PARTS = 1;
+  localparam int IN_PORTS = 4;
+  localparam int TW_PORTS = 4;
+`elsif GCTP_PNR_CENTRAL
+  localparam string BUILD = "central_pnr";
+  localparam int ORBIT = 256;
+  localparam int ITEMS = 64;
+  localparam int TERMS = 8;
+  localparam int PARTS = 4;
+  localparam int IN_PORTS = 2;
+  localparam int TW_PORTS = 4;
+`elsif GCTP_STANDALONE
   localparam string BUILD = "standalone";
+  localparam int ORBIT = 3564;
   localparam int ITEMS = 256;
   localparam int TERMS = 256;
   localparam int PARTS = 1;
@@ -9,6 +26,7 @@ package gctp_tb_pkg;
   localparam int TW_PORTS = 8;
 `else
   localparam string BUILD = "central";
+  localparam int ORBIT = 3564;
   localparam int ITEMS = 1024;
   localparam int TERMS = 256;
   localparam int PARTS = 4;

@@ -132,14 +132,46 @@ module tb;
   logic [15:0] s_tw_in_data;
   logic busy_out;
 
-`ifdef GCTP_STANDALONE
+`ifdef GCTP_PNR_STANDALONE
+  `define GCTP_PNR_BUILD
+`elsif GCTP_PNR_CENTRAL
+  `define GCTP_PNR_BUILD
+`endif
+
+  // The reduced builds instantiate the core alone, and the gate-level test its netlist, which has
+  // no parameters. The core's name goes through a second macro so that the test runner, which
+  // takes the dut's module from the GCTP_TB_TOP lines, sees only the two full-size tops.
+`define GCTP_TB_CORE gctp_core
+`ifdef GCTP_NETLIST
+  `define GCTP_TB_TOP `GCTP_TB_CORE
+  `define GCTP_TB_CORE_PATH dut
+`elsif GCTP_PNR_BUILD
+  `define GCTP_TB_TOP `GCTP_TB_CORE #(.ITEMS(ITEMS), .TERMS(TERMS), .PARTS(PARTS), \
+      .IN_PORTS(IN_PORTS), .TW_PORTS(TW_PORTS), .ORBIT(ORBIT), \
+      .STANDALONE(BUILD == "standalone_pnr"))
+  `define GCTP_TB_CORE_PATH dut
+`elsif GCTP_STANDALONE
   `define GCTP_TB_TOP gctp_standalone
+  `define GCTP_TB_CORE_PATH dut.u_core
 `else
   `define GCTP_TB_TOP gctp_central
+  `define GCTP_TB_CORE_PATH dut.u_core
+`endif
+
+`ifdef GCTP_PNR_BUILD
+`ifndef GCTP_STANDALONE
+  // the central core's slave input is unused
+  assign s_tw_in_valid = 1'b0;
+  assign s_tw_in_data  = '0;
+`endif
 `endif
 
   `GCTP_TB_TOP dut (
 `ifdef GCTP_STANDALONE
+      .s_tw_in_valid(s_tw_in_valid),
+      .s_tw_in_data(s_tw_in_data),
+      .busy_out(busy_out),
+`elsif GCTP_PNR_BUILD
       .s_tw_in_valid(s_tw_in_valid),
       .s_tw_in_data(s_tw_in_data),
       .busy_out(busy_out),
@@ -212,13 +244,17 @@ module tb;
   );
 
   // INTERRUPT MONITOR
+  // The first level after each reset release is logged even when it has not changed: a two-state
+  // simulator starts irq_logged at 0, and an irq that stays 0 would otherwise never be logged.
   logic irq_logged = 1'bz;
+  logic rst_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (irq !== irq_logged) begin
+    if (irq !== irq_logged || (rst_n === 1'b1 && rst_seen !== 1'b1)) begin
       $fdisplay(out_fd, "Q %0d %s", cycle, (irq === 1'b1) ? "1" : (irq === 1'b0) ? "0" : "x");
       irq_logged <= irq;
     end
+    rst_seen <= rst_n;
   end
 
 `ifdef GCTP_STANDALONE
@@ -226,7 +262,7 @@ module tb;
   logic busy_out_logged = 1'bz;
 
   always @(posedge clk) begin
-    if (busy_out !== busy_out_logged) begin
+    if (busy_out !== busy_out_logged || (rst_n === 1'b1 && rst_seen !== 1'b1)) begin
       $fdisplay(out_fd, "BO %0d %s", cycle,
                 (busy_out === 1'b1) ? "1" : (busy_out === 1'b0) ? "0" : "x");
       busy_out_logged <= busy_out;
@@ -752,12 +788,15 @@ module tb;
 
   // Term t is in lane t mod TermLanes and slot t div TermLanes, at {bank, slot, word} of its lane.
   `define GCTP_TB_TERM_RAM(LANE) \
-    dut.u_core.u_matrix.g_term_lane[LANE].u_lane.u_table.g_macros.g_row[0].g_col[0].g_macro.u_ram
+    `GCTP_TB_CORE_PATH.u_matrix.g_term_lane[LANE].u_lane.u_table.g_macros.g_row[0].g_col[0].g_macro.u_ram
 
   // The map of crossing n is at {bank, n}, bytes in two tiles of a row.
   `define GCTP_TB_MAP_RAM(ROW, COL) \
-    dut.u_core.u_bunch_group.u_map.g_macros.g_row[ROW].g_col[COL].g_macro.u_ram
+    `GCTP_TB_CORE_PATH.u_bunch_group.u_map.g_macros.g_row[ROW].g_col[COL].g_macro.u_ram
 
+  // A netlist has none of these paths. The reduced builds leave the back door out, so that their
+  // RTL and netlist runs share one testbench.
+`ifndef GCTP_PNR_BUILD
   for (genvar lane = 0; lane < TermLanes; lane++) begin : g_term_preload
     always @(preload_request) begin
       for (int slot = 0; slot < 8; slot++)
@@ -788,10 +827,15 @@ module tb;
     end
   end
 
+`endif
+
   // The load waits for two edges of the reset, so that a write the random start state may still
   // carry out at the first edge cannot land on the image.
   task automatic preload_tables();
     if (rst_n !== 1'b0) $fatal(1, "the tables are loaded through the back door only in reset");
+`ifdef GCTP_PNR_BUILD
+    $fatal(1, "the reduced builds have no back door for the tables");
+`endif
     repeat (2) @(posedge clk);
     -> preload_request;
     for (int t = 0; t < TERMS; t++)
@@ -901,6 +945,7 @@ module tb;
   `include "tb_periphery.svh"
   `include "tb_release.svh"
 `endif
+  `include "tb_gate_level.svh"
 
   // MAIN
   initial begin

@@ -47,6 +47,8 @@ endfunction
 // A random trigger menu of `items` items over `terms` terms, with random registers.
 task automatic random_image(int items, int terms, bit errors_masked = 0);
   int term_ids[$];
+  if (terms > TERMS) terms = TERMS;
+  if (items > ITEMS) items = ITEMS;
   image_clear();
   for (int n = 0; n < terms; n++) begin
     int t;

@@ -1,0 +1,2 @@
++define+GCTP_PNR_CENTRAL
+-f dv/top/files.f

@@ -1,0 +1,2 @@
++define+GCTP_PNR_STANDALONE
+-f dv/top/standalone/files.f
