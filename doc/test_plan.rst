@@ -571,6 +571,24 @@ Tests
      - an upstream L1A used on the crossing-lock event, 2 records
      - the word of the crossing-lock event locks and is applied, no record in block 0, the first
        records those of block 1 with window 2 over 6 slots
+   * - ``top_pnr_gate_level``
+     - the core at the central layout size (64 items, 8 terms, four partitions, 2 input and 4
+       timing ports, a 256-crossing orbit), tables and maps written through the control port,
+       dead-time in every partition, one tight bucket, masked busy inputs, ECR, BCR and on-demand
+       busy, records of window 2, three blocks read back with counters, packed and 32-bit bins and
+       the correction factors, in about 41,000 cycles. ``make pnr`` runs the same scenario on the
+       synthesized netlist from unknown values
+     - 3 boundaries, 40 L1As, 30 records, 1,000 table writes, vetoes by busy, dead-time and
+       bucket, 1,500 closed-set and 6,144 packed beats, one factor check
+     - every rule of the full-size scenarios that fits the layout size, and the model's sizes
+       taken from the build (orbit length, pattern table of eight words an entry)
+   * - ``sa_pnr_gate_level``
+     - the same at the stand-alone layout size (one partition, 4 input ports), records of window
+       1, the pattern generator played on two ports, then slave mode behind the upstream model for
+       the last block
+     - those of ``top_pnr_gate_level``, 500 pattern events, 5 slave L1As, an upstream lock, 10
+       ``busy_out`` edges
+     - as ``top_pnr_gate_level``, with the pattern generator and slave mode
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
