@@ -41,8 +41,8 @@ Plan review
    * - Bucket time stamps taken from the wrapping crossing number leak at the wrong time or never.
      - serious
      - Stamps from a free-running 17-bit count of event crossings.
-     - ``veto`` and ``veto_long`` unit tests (N = 1 and 2 at W = 4,000 and 65,535), the veto proof
-       (``make formal``), ``top_buckets``, ``top_long_windows``
+     - ``veto`` and ``veto_long`` unit tests (N = 1 and 2 at W = 4,000 and 65,535), the unbounded
+       bucket proofs through the core (``make formal``), ``top_buckets``, ``top_long_windows``
    * - The first orbit of a histogram set assumes every bin is visited, so a re-lock or reset leaves
        stale bins.
      - serious

@@ -700,8 +700,9 @@ result, the engine, the induction length, PDR frame or bounded depth, the number
 the CPU and wall time. A task passes only when the prover reports a pass. A counterexample, an
 error, an induction that does not close, a process over ``FORMAL_CPU_LIMIT`` CPU seconds or a task
 over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 35
-CPU minutes. Our last run of ``make formal`` (``FORMAL_PARALLEL=4`` on eight cores) passed all 26
-tasks in 28.7 CPU minutes and 19.4 minutes.
+CPU minutes. Our last run of ``make formal`` (``FORMAL_PARALLEL=3`` on eight cores, which other jobs
+kept at a load of about ten) passed all 26 tasks in 17.6 CPU minutes and 7.9 minutes. The longest
+task took 163 CPU seconds (``core p1_l1a_tav``).
 
 Harness
 ~~~~~~~
@@ -720,9 +721,11 @@ and the tag check out of the proofs. The properties are the assertions of the bo
 ``gctp_core_chk``, which also runs in every top-level test in the simulator. In a proof the checker
 follows one free item, one free event and one free bit of the trigger type, which stand for all of
 them. Each task proves its own assertions together with the environment checks, and cut points free
-the stages it does not look at, which only adds behaviour. Where a task takes another task's
-assertions as assumptions, the table names the task that proves them, and no chain of assumptions
-comes back to itself.
+the stages it does not look at, which only adds behaviour. For the same reason both harnesses read
+the readout, counter, histogram and monitor units as black boxes with free outputs. The trigger path
+sees them only through readout busy and the counter drain, which every task frees anyway. Where a
+task takes another task's assertions as assumptions, the table names the task that proves them, and
+no chain of assumptions comes back to itself.
 
 Properties
 ~~~~~~~~~~
@@ -746,7 +749,7 @@ Properties
        the timing word, with ``a_p2_l1a_rule`` and ``a_p2_veto_is_or``, and in the proof
        ``a_p2_bucket_picked``
      - ``core p2_rules``, ``core p2_stages``, ``core p2_limits``, ``core p2_word``
-     - abc pdr, k-induction (bitwuzla)
+     - abc pdr, k-induction (bitwuzla, yices)
      - unbounded, every dead-time, window and bucket limit
    * - a busy masked out of a partition never vetoes it
      - ``a_p3_busy_masked``, and ``a_busy_masked`` and ``a_veto_sources`` of the isolation harness
@@ -829,9 +832,14 @@ every limit.
 ``core p2_word`` carries the rules to the L1A that leaves the core: on the word of the picked event,
 every port with an L1A of its partition carries one that the rules allowed. It takes
 ``a_p2_deadtime`` and ``a_p2_bucket`` (``core p2_limits``) and ``a_p5_tw_event``
-(``core p5_tw_word``) as assumptions. It reads the checker's history, so in the proof it covers the
-dead-time and bucket limits 1 to 4, and in the simulator every limit. For the other limits the word
-of an event carries the decided L1A (``a_p5_tw_event``), which ``a_p2_bucket_picked`` covers.
+(``core p5_tw_word``) as assumptions. The checker's invariant ``a_inv_word_taken`` states that the
+L1As and bars the picked event takes in crossing n + 3 never meet, and ``a_inv_word_armed`` and
+``a_inv_word_started`` place that take after the checks have started. With them the task closes by
+k-induction (yices) of two cycles, two because the assertions are clocked. PDR took longer than
+``FORMAL_CPU_LIMIT`` for the same task without the invariant. It reads the checker's history, so in
+the proof it covers the dead-time and bucket limits 1 to 4, and in the simulator every limit. For
+the other limits the word of an event carries the decided L1A (``a_p5_tw_event``), which
+``a_p2_bucket_picked`` covers.
 
 Bounded and not proven
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -901,7 +909,7 @@ check does not count.
      - the veto unit loads its active copy on every swap request, not only at the first event of a
        block (``gctp_veto.v``)
      - ``core p4_config``
-     - counterexample in frame 128
+     - counterexample in frame 129
      - ``top_swap_all``
      - ``a_p4_veto_load_when`` fails, seed 1
    * - p5

@@ -793,6 +793,19 @@ module gctp_core_chk #(
     end
   end
 
+  // The results a picked event takes already keep the dead-time and buckets, which makes the word
+  // rule inductive. The first two invariants place the take after the checks start.
+  a_inv_word_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !picked_reg || armed_reg[0]);
+
+  a_inv_word_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(picked_reg && picked_age_reg >= 4'd2) || armed_reg == 2'b11);
+
+  a_inv_word_taken :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(picked_reg && picked_age_reg >= 4'd4) || (picked_l1a_reg & picked_barred_reg) == '0);
+
   wire word_check = xend && picked_reg && picked_age_reg == 4'd8;
   wire [PORT_MAP_W-1:0] word_map = map_active;
   wire [PARTS-1:0] word_l1a = picked_l1a_reg;

@@ -4,7 +4,7 @@ p1_tav: chk_p1_tav_tap cut_matrix cut_prescale cut_sources pdr default
 p2_rules: chk_p2_rules cut_tap cut_buckets pdr default
 p2_stages: chk_p2_stages cut_tap cut_limits kind default
 p2_limits: chk_p2_limits cut_tap cut_limits kind default
-p2_word: chk_p2_word cut_matrix cut_tbp cut_tap pdr default
+p2_word: chk_p2_word cut_matrix cut_tbp cut_tap step default
 p2_search: chk_p2_search cut_tap search
 p3_busy: chk_p3 cut_tap pdr default
 p4_config: chk_p4 cut_matrix cut_tbp cut_tap pdr default
@@ -20,9 +20,10 @@ p1_l1a_tav: chk_p1_l1a_tav cut_matrix cut_prescale cut_sources bounded default
 # the checker's L1A history: p2_stages proves the unit's stage registers, and p2_limits the rest,
 # taking the stage invariants, the environment checks and the event flag and L1A rules of p2_rules
 # as assumptions. p2_word takes the proven dead-time, bucket and timing-word assertions as
-# assumptions. A counterexample names its assertion and frame without a replayed trace. p1_l1a_tav
-# is a bounded proof at 20 crossings, and p2_search a bounded search for the deliberate test bugs
-# only.
+# assumptions, and the checker's invariant that the results a picked event takes already keep the
+# rules closes it by k-induction of two cycles, two because the assertions are clocked. A
+# counterexample names its assertion and frame without a replayed trace. p1_l1a_tav is a bounded
+# proof at 20 crossings, and p2_search a bounded search for the deliberate test bugs only.
 [options]
 pdr: mode prove
 kind: mode prove
@@ -31,11 +32,14 @@ bounded: depth 200
 search: mode bmc
 search: depth 200
 kind: depth 3
+step: mode prove
+step: depth 2
 aigsmt none
 
 [engines]
 pdr: abc pdr
 kind: smtbmc bitwuzla
+step: smtbmc yices
 bounded: abc bmc3
 search: abc bmc3
 
@@ -43,8 +47,11 @@ search: abc bmc3
 # The checker follows one free item, one free event and one free bit of the trigger type and data.
 # It reads dead-times and buckets from the veto unit's active copy and the port map from the timing
 # unit's active copy, both of which the configuration task proves.
-read_slang -D GCTP_CORE_CHK_SYMBOLIC -D GCTP_CORE_CHK_BUCKETS=4 -D GCTP_CORE_CHK_DELAYS=4 -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_core_chk.sv gctp_core_formal.sv --top gctp_core_formal
-prep -top gctp_core_formal
+# The readout, counter, histogram and monitor units are black boxes whose outputs are free, which
+# only adds behaviour. The trigger path sees them only through readout busy and the counter drain.
+read_slang -D GCTP_CORE_CHK_SYMBOLIC -D GCTP_CORE_CHK_BUCKETS=4 -D GCTP_CORE_CHK_DELAYS=4 -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_core_chk.sv gctp_core_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --top gctp_core_formal
+hierarchy -top gctp_core_formal
+cutpoint -blackbox
 # Every task keeps the environment checks and its own assertions. The aligner latency is not proven
 # here, because its proof did not finish within the limit, and L1A implies TAV only to a bounded
 # depth. Simulation checks both. The checker keeps the four newest L1As of a partition here, and
@@ -54,10 +61,10 @@ chk_p1_tav_tap: delete */t:$check */*a_p1_tav_implies_* %d */*a_env_* %d
 chk_p2_rules: delete */t:$check */*a_p2_* */*a_p2_bucket */*a_p2_bucket_picked */*a_p2_deadtime */*a_p2_word_rules %u %u %u %d %d */*a_env_* %d */*a_inv_valid %d */*a_inv_lock %d
 chk_p2_stages: delete */t:$check */*a_inv_count */*a_inv_oldest */*a_inv_expire */*a_inv_select */*a_inv_full */*a_inv_sources %u %u %u %u %u %d */*a_env_* %d
 chk_p2_stages: chformal -assert2assume */*a_env_*
-chk_p2_limits: delete */t:$check */*a_p2_deadtime */*a_p2_bucket */*a_p2_bucket_picked */*a_p2_l1a_only_for_events */*a_inv_* %u %u %u %u %d */*a_env_* %d
+chk_p2_limits: delete */t:$check */*a_p2_deadtime */*a_p2_bucket */*a_p2_bucket_picked */*a_p2_l1a_only_for_events */*a_inv_* %u %u %u %u */*a_inv_word_* %d %d */*a_env_* %d
 chk_p2_limits: chformal -assert2assume */*a_env_* */*a_inv_valid */*a_inv_lock */*a_p2_l1a_only_for_events
 chk_p2_limits: chformal -assert2assume */*a_inv_count */*a_inv_oldest */*a_inv_expire */*a_inv_select */*a_inv_full */*a_inv_sources
-chk_p2_word: delete */t:$check */*a_p2_word_rules */*a_p2_deadtime */*a_p2_bucket */*a_p5_tw_event %u %u %u %d */*a_env_* %d
+chk_p2_word: delete */t:$check */*a_p2_word_rules */*a_inv_word_* */*a_p2_deadtime */*a_p2_bucket */*a_p5_tw_event %u %u %u %u %d */*a_env_* %d
 chk_p2_word: chformal -assert2assume */*a_env_* */*a_p2_deadtime */*a_p2_bucket */*a_p5_tw_event
 chk_p2_search: delete */t:$check */*a_p2_deadtime */*a_p2_bucket */*a_p2_word_rules %u %u %d */*a_env_* %d
 chk_p3: delete */t:$check */*a_p3_* %d */*a_env_* %d
@@ -80,6 +87,8 @@ cut_limits: cutpoint */u_core.cfg_deadtime */u_core.cfg_bucket_limit */u_core.cf
 cut_sources: cutpoint */u_core.u_veto.g_part*.u_partition.early_source_reg
 cut_prescale: cutpoint */u_core.u_prescaler.g_lane*.u_lane.accept
 ~keep_align: cutpoint */u_core.align_bits
+# Checks and cut points go first, so the optimization works on the smaller design.
+prep -top gctp_core_formal
 # Out-of-range selects read as free values. The checker's history arrays become flops, which
 # induction handles far better than arrays.
 techmap */t:$shiftx

@@ -20,6 +20,9 @@ cover: default
 # invariants, on TBP of item 11 for 200 cycles from reset, and serves the deliberate test bug p5,
 # which it finds at cycle 197. A run on the design as it is passed cycles 0 to 196 in five CPU
 # minutes and did not finish cycle 197 in ten more.
+# Yosys writes the cover traces from each witness with its sim pass, which also replays the
+# witness. The prover's own trace dump read back every signal of every step and took most of the
+# cover task's time.
 [options]
 tbp: mode prove
 tbp: depth 3
@@ -37,6 +40,7 @@ bmc: mode bmc
 bmc: depth 200
 cover: mode cover
 cover: depth 330
+cover: vcd_sim on
 
 [engines]
 tbp: smtbmc yices

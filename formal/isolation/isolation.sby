@@ -19,9 +19,12 @@ aigsmt none
 abc pdr
 
 [script]
-~calibration_map: read_slang -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --top gctp_isolation_formal
-calibration_map: read_slang -D GCTP_ISOLATION_FREE_MAP -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --top gctp_isolation_formal
-prep -top gctp_isolation_formal
+# The readout, counter, histogram and monitor units are black boxes whose outputs are free, which
+# only adds behaviour. The trigger path sees them only through readout busy and the counter drain.
+~calibration_map: read_slang -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --top gctp_isolation_formal
+calibration_map: read_slang -D GCTP_ISOLATION_FREE_MAP -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --top gctp_isolation_formal
+hierarchy -top gctp_isolation_formal
+cutpoint -blackbox
 busy: delete */t:$check */*a_busy_masked */*a_veto_sources %u */*a_env_* %u %d
 calibration: delete */t:$check */*a_cal_local */*a_cal_one_grant */*a_cal_events_only %u %u */*a_env_* %u %d
 calibration_map: delete */t:$check */*a_cal_map */*a_cal_input %u */*a_env_* %u %d
@@ -42,6 +45,8 @@ calibration: cutpoint */u_core.u_cal_arbiter.turn_match */u_core.cfg_port_partit
 calibration_map: cutpoint */u_core.u_cal_arbiter.turn_match */u_core.cfg_port_partition
 timing_word: cutpoint */u_core.u_cal_arbiter.turn_match */u_core.res_l1a */u_core.res_ttype
 timing_word: cutpoint */u_core.cfg_port_partition
+# Checks and cut points go first, so the optimization works on the smaller design.
+prep -top gctp_isolation_formal
 techmap */t:$shiftx
 setundef -anyseq
 opt_clean

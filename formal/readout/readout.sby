@@ -18,12 +18,17 @@ bmc
 # from the record queue. For the same reason the store slots of the crossings are free values,
 # which covers every state of the slot allocation, the store at its 80 crossings included, and
 # only moves records between zero and stored rows. A record needs no slot to be queued.
+#
+# Yosys writes the cover traces from each witness with its sim pass, which also replays the
+# witness. The prover's own trace dump read back every signal of every step and took most of the
+# cover task's time.
 [options]
 records: mode prove
 records: depth 1
 cover: mode cover
 cover: depth 135
 cover: skip 90
+cover: vcd_sim on
 bmc: mode bmc
 bmc: depth 100
 

@@ -7,11 +7,15 @@ cover: default
 # proves the same rules unbounded inside the core, so the bounded proof does not run by default.
 # The cover task reaches an L1A in both partitions, an L1A just past a dead-time of one, the
 # dead-time and bucket vetoes, a masked-out busy and a TAV.
+# Yosys writes the cover traces from each witness with its sim pass, which also replays the
+# witness. The prover's own trace dump read back every signal of every step and took most of the
+# cover task's time.
 [options]
 prove: mode bmc
 prove: depth 120
 cover: mode cover
 cover: depth 60
+cover: vcd_sim on
 
 [engines]
 prove: abc bmc3
