@@ -22,8 +22,16 @@ CONFIG = HERE / "coverage.vlt"
 TEST_PLAN = Path("doc/test_plan.rst")
 
 # BUILDS
-# The instrumented C++ is compiled at -O1 and its run-once code at -O0. Against -O0 throughout,
-# -O1 costs about half as much again to compile, and a seed then runs more than ten times faster.
+# The instrumented C++ is compiled at -O2 and its run-once code at -O0. The generated functions
+# are tens of thousands of lines long, and on them most of the compile time of -O2 goes into the
+# alias queries of value numbering, partial redundancy elimination, code hoisting, global CSE and
+# SLP vectorization. With the queries capped and those passes left out, -O2 compiles no slower
+# than -O1. A seed of a unit testbench then runs up to a third faster, and one of the top level
+# about a tenth.
+OPT_FAST = ("-O2 --param=sccvn-max-alias-queries-per-access=50 -fno-gcse -fno-tree-pre "
+            "-fno-code-hoisting -fno-tree-slp-vectorize")
+OPT_SLOW = "-O0"
+OPT_GLOBAL = "-O2"
 # A testbench with more C++ than this is a large build. Large builds run one at a time, with all
 # the jobs, and before the small ones, which share the jobs among them.
 LARGE_BUILD = 5_000_000
@@ -67,6 +75,27 @@ def flatten(path, lines):
     return lines
 
 
+def run_logged(command, log):
+    """Runs a build step into its log and returns its status and the CPU seconds of the step and
+    every process that it started."""
+    log.write("$ " + " ".join(command) + "\n")
+    log.flush()
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+    timer = threading.Timer(BUILD_TIMEOUT, process.kill)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    except BaseException:
+        process.kill()
+        raise
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    log.write(f"# exit {process.returncode}, {seconds:.1f} s CPU\n")
+    return process.returncode, seconds
+
+
 def slug(directory):
     return str(directory).strip("/").replace("/", "_")
 
@@ -80,6 +109,7 @@ class Builder:
         self.jobs = jobs
         self.runtime = work / "build" / "runtime"
         self.runtime_lock = threading.Lock()
+        self.cpu = {}
         shutil.rmtree(self.runtime, ignore_errors=True)
 
     def verilate(self, directory):
@@ -92,18 +122,16 @@ class Builder:
         command = ["verilator", *VERILATOR_OPTIONS, str(CONFIG), "-f", str(files),
                    "-Mdir", str(objects)]
         with open(target / "build.log", "w") as log:
-            log.write("$ " + " ".join(command) + "\n")
-            log.flush()
-            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=BUILD_TIMEOUT).returncode
+            status, seconds = run_logged(command, log)
         size = sum(path.stat().st_size for path in objects.glob("*.cpp")) if not status else 0
+        self.cpu[directory] = seconds
         return status == 0, size
 
     def compile(self, directory, jobs):
         objects = self.work / "build" / slug(directory) / "obj"
         target = objects.parent
         command = ["make", "-s", "-C", str(objects), "-f", "Vtb.mk", f"-j{jobs}",
-                   "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+                   f"OPT_FAST={OPT_FAST}", f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
         if shutil.which("ccache"):
             command.append("OBJCACHE=ccache")
         with self.runtime_lock:
@@ -111,10 +139,8 @@ class Builder:
                 for path in self.runtime.iterdir():
                     shutil.copy(path, objects / path.name)
         with open(target / "build.log", "a") as log:
-            log.write("$ " + " ".join(command) + "\n")
-            log.flush()
-            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=BUILD_TIMEOUT).returncode
+            status, seconds = run_logged(command, log)
+        self.cpu[directory] = self.cpu.get(directory, 0) + seconds
         binary = objects / "Vtb"
         if status or not binary.exists():
             return None
@@ -279,7 +305,9 @@ def main():
 
             def compiled(directory, binary, seconds):
                 with print_lock:
-                    note = f"compiled in {seconds:.0f} s" if binary else \
+                    note = f"compiled in {seconds:.0f} s ({builder.cpu[directory]:.0f} s CPU " \
+                        "with the verilation)" \
+                        if binary else \
                         f"compilation failed (see {work / 'build' / slug(directory) / 'build.log'})"
                     print(f"{'BUILD' if binary else 'FAIL'} {directory}: {note}", flush=True)
                 for test in by_directory[directory]:
