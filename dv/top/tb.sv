@@ -918,14 +918,15 @@ module tb;
   // Every scenario runs in a class of its own, so that Verilator builds each into its own
   // coroutine and source files instead of one coroutine for the whole suite, which the C++
   // compiler cannot optimize. `GCTP_SCENARIO(NAME) follows the task scenario_NAME() and registers
-  // it under NAME for +scenario=NAME.
+  // it under NAME for +scenario=NAME. The layout-size builds run only the gate-level scenario and
+  // register no other, which keeps their Verilator builds small.
   virtual class gctp_scenario;
     pure virtual task run();
   endclass
 
   gctp_scenario scenarios[string];
 
-`define GCTP_SCENARIO(NAME) \
+`define GCTP_SCENARIO_CLASS(NAME) \
   class scenario_``NAME``_c extends gctp_scenario; \
     virtual task run(); \
       scenario_``NAME``(); \
@@ -936,6 +937,12 @@ module tb;
     object = new(); \
     scenarios[`"NAME`"] = object; \
   end
+
+`ifdef GCTP_PNR_BUILD
+`define GCTP_SCENARIO(NAME)
+`else
+`define GCTP_SCENARIO(NAME) `GCTP_SCENARIO_CLASS(NAME)
+`endif
 
   `include "tb_scenarios.svh"
 `ifdef GCTP_STANDALONE

@@ -158,7 +158,7 @@ task automatic scenario_gate_level();
   wait_cycles(2200);
   register_checks();
 endtask
-`GCTP_SCENARIO(gate_level)
+`GCTP_SCENARIO_CLASS(gate_level)
 `else
 // Local mode with the pattern generator on two ports in blocks 0 and 1, then slave mode behind the
 // upstream processor in block 2. The upstream numbering is that of the beam, so the change to
@@ -210,6 +210,6 @@ task automatic scenario_gate_level();
   upstream_report();
   sa_register_checks();
 endtask
-`GCTP_SCENARIO(gate_level)
+`GCTP_SCENARIO_CLASS(gate_level)
 `endif
 `endif
