@@ -60,6 +60,18 @@ set_thread_count $threads
 # Registers keep their polarity so that the netlist can be proved against the RTL.
 set_design_rules -same_polarity
 
+# The layout's netlist is proved against the RTL, so every register of the RTL keeps a register of
+# its own, also where it is constant or equal to another, and the hardest rewrites are left out.
+set provable [info exists ::env(SYNTH_STAGES)]
+if {$provable} {
+  set_keep_registers
+}
+
+# A netlist for a proof unit by unit keeps the named modules with the ports of the RTL.
+if {[info exists ::env(SYNTH_UNITS)]} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_UNITS)
+}
+
 # DESIGN
 lassign [read_list $file_list] files includes
 set options [list -top $top]
@@ -73,8 +85,8 @@ read_rtl {*}$options {*}$files
 read_sdc $sdc
 
 # The stages guide the equivalence check of a laid-out netlist, so the layout flow asks for them.
-if {[info exists ::env(SYNTH_STAGES)]} {
-  synthesize -stages [file join $out_dir stages]
+if {$provable} {
+  synthesize -provable -stages [file join $out_dir stages]
 } else {
   synthesize
 }
