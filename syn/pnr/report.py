@@ -56,19 +56,24 @@ def read_result(path, pattern):
     return match.group(1)
 
 
-def read_proofs(path, build):
-    """Exit status of each proof of the equivalence step: RTL to synthesized, synthesized to routed."""
+def read_proofs(path, build, units):
+    """Exit status of each proof of the equivalence step: each unit of the synthesized netlist
+    against the RTL, and the routed netlist against the synthesized one."""
     if not path.is_file():
         raise ReportError(f"missing result {path}")
     proofs = {}
     for text in path.read_text().splitlines():
-        match = re.fullmatch(rf"equivalence {build} (rtl|routed) exit (\d+)", text.strip())
+        match = re.fullmatch(rf"equivalence {build} (unit:\w+|routed) exit (\d+)", text.strip())
         if not match:
             raise ReportError(f"cannot read line '{text}' of {path}")
         proofs[match.group(1)] = int(match.group(2))
-    for proof in ("rtl", "routed"):
+    expected = [f"unit:{unit}" for unit in units] + ["routed"]
+    for proof in expected:
         if proof not in proofs:
             raise ReportError(f"no {proof} proof in {path}")
+    extra = set(proofs) - set(expected)
+    if extra:
+        raise ReportError(f"unexpected proofs {' '.join(sorted(extra))} in {path}")
     return proofs
 
 
@@ -78,6 +83,7 @@ def main():
     parser.add_argument("--work", required=True, type=Path, help="folder of synthesis and eq")
     parser.add_argument("--reports", required=True, type=Path, help="the flow's reports")
     parser.add_argument("--logs", type=Path, help="the flow's logs (default beside reports)")
+    parser.add_argument("--units", required=True, nargs="+", help="the units proved apart")
     args = parser.parse_args()
     logs = args.logs or Path(str(args.reports).replace("/reports/", "/logs/"))
 
@@ -113,12 +119,14 @@ def main():
         line("drc_violations", drc, drc == 0)
 
     # NETLIST CHECKS
-    proofs = read("equivalence", read_proofs, args.work / "eq.txt", args.build)
+    proofs = read("equivalence", read_proofs, args.work / "eq.txt", args.build, args.units)
     if proofs is not None:
-        for proof in ("rtl", "routed"):
-            status = proofs[proof]
-            line(f"equivalence_{proof}", "proved" if status == 0 else f"not proved (exit {status})",
+        for proof, status in proofs.items():
+            line(f"equivalence {proof}", "proved" if status == 0 else f"not proved (exit {status})",
                  status == 0)
+        # The RTL to the routed netlist holds only if every link of the chain does.
+        chain = all(status == 0 for status in proofs.values())
+        line("equivalence rtl_to_routed", "proved" if chain else "not proved", chain)
     xstart = read("xstart_controls", read_result, args.work / "xstart.txt",
                   rf"xstart {args.build} (known|failed)")
     if xstart is not None:
