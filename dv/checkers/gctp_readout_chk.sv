@@ -68,6 +68,17 @@ module gctp_readout_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tav_valid |-> phase_locked && phase == {1'b0, tav_slot} + 4'd1);
 
+  // Where item 512 falls inside a slot, the lower TBP and TAP rows are written from the whole
+  // vector in phases 1 and 4 of crossing n+3, so the next event's slot 7 must not come earlier.
+  if (ITEMS > 512 && ITEMS < 1024) begin : g_late_low
+    a_tbp_late_low :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbp_valid && tbp_slot == 3'd0 |-> phase >= 4'd4);
+    a_tap_late_low :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tap_valid && tap_slot == 3'd0 |-> phase >= 4'd7);
+  end
+
   // NO TRANSFER IN RESET
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
@@ -140,6 +151,14 @@ module gctp_readout_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) used_slots <= QUEUE_SLOTS);
   a_slots_empty :
   assert property (@(posedge clk) disable iff (!rst_n) queued == 0 |-> used_slots == 0);
+
+  // A record fits exactly when the queue is not full at the start of its push cycle.
+  a_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_accept |-> queued < RECORDS);
+  a_drop_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_readout_overflow |-> $past(
+      queued
+  ) == RECORDS);
 
   // A record holds at most five crossings, so the slots never limit the queue and the store
   // always has a free slot for the next crossing.

@@ -51,6 +51,7 @@ module gctp_readout #(
   localparam integer ADDR_W = SLOT_W + ROW_AW;
   localparam integer DEPTH = STORE_SLOTS << ROW_AW;
   localparam [0:0] SPLIT = (ITEMS > ROW_W) ? 1'b1 : 1'b0;  // a vector takes two rows
+  localparam [0:0] LATE_LOW = (ITEMS > ROW_W && ITEMS < 2 * ROW_W) ? 1'b1 : 1'b0;
   localparam integer VALID_HISTORY = 4;  // crossings c-1 to c-4
   localparam integer CFG_W = 6;  // window and the four enable bits
   localparam integer RECORDS = 16;
@@ -70,7 +71,8 @@ module gctp_readout #(
   // its event at the present stream latency (TBP slot 0 at phase 4 of n+1, TAP at phase 7 of n+1,
   // TAV at phase 1 of n+3), so a stream may move by two cycles either way. Phases 0, 3 and 6 are
   // left for reads. A build whose vectors fit one row writes them at the upper-row phases and
-  // reads in the lower-row phases as well.
+  // reads in the lower-row phases as well. A build whose row boundary falls inside a slot writes
+  // the lower TBP and TAP rows in the same phases a crossing later, from the whole vector.
   localparam [3:0] PH_TBP_LOW = 4'd1;
   localparam [3:0] PH_TAV_HIGH = 4'd2;
   localparam [3:0] PH_TAP_LOW = 4'd4;
@@ -249,9 +251,9 @@ module gctp_readout #(
         if (SPLIT) begin
           write_select_next[SRC_TBP_LOW] = 1'b1;
           write_row_next = ROW_TBP_LOW;
-          write_slot_next = slot_back2;
-          write_valid_next = valid_hist_reg[1];
-          write_slot_ok_next = has_back2;
+          write_slot_next = LATE_LOW ? slot_back3 : slot_back2;
+          write_valid_next = LATE_LOW ? valid_hist_reg[2] : valid_hist_reg[1];
+          write_slot_ok_next = LATE_LOW ? has_back3 : has_back2;
         end else begin
           read_phase_next = 1'b1;
         end
@@ -260,9 +262,9 @@ module gctp_readout #(
         if (SPLIT) begin
           write_select_next[SRC_TAP_LOW] = 1'b1;
           write_row_next = ROW_TAP_LOW;
-          write_slot_next = slot_back2;
-          write_valid_next = valid_hist_reg[1];
-          write_slot_ok_next = has_back2;
+          write_slot_next = LATE_LOW ? slot_back3 : slot_back2;
+          write_valid_next = LATE_LOW ? valid_hist_reg[2] : valid_hist_reg[1];
+          write_slot_ok_next = LATE_LOW ? has_back3 : has_back2;
         end else begin
           read_phase_next = 1'b1;
         end
@@ -441,7 +443,8 @@ module gctp_readout #(
 
   // READER AND STREAM
   gctp_readout_reader #(
-      .SPLIT(SPLIT)
+      .SPLIT(SPLIT),
+      .LATE_LOW(LATE_LOW)
   ) u_reader (
       .clk(clk),
       .rst_n(rst_n),

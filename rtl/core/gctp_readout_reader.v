@@ -1,6 +1,7 @@
 // Record reader of the readout builder: store reads, row buffer and AXI4-Stream master.
 module gctp_readout_reader #(
-    parameter [0:0] SPLIT = 1'b1
+    parameter [0:0] SPLIT = 1'b1,
+    parameter [0:0] LATE_LOW = 1'b0  // lower TBP and TAP rows written a crossing later
 ) (
     input wire clk,
     input wire rst_n,
@@ -36,7 +37,9 @@ module gctp_readout_reader #(
 
   // ROWS OF A CROSSING SLOT
   localparam [2:0] ROW_INPUTS = 3'd0;
+  localparam [2:0] ROW_TBP_LOW = 3'd1;
   localparam [2:0] ROW_TBP_HIGH = 3'd2;
+  localparam [2:0] ROW_TAP_LOW = 3'd3;
   localparam [2:0] ROW_TAP_HIGH = 3'd4;
   localparam [2:0] ROW_TAV_LOW = 3'd5;
   localparam [2:0] ROW_TAV_HIGH = 3'd6;
@@ -75,6 +78,7 @@ module gctp_readout_reader #(
   always @(*) begin
     case (row_reg)
       ROW_INPUTS: ready_age = 3'd1;
+      ROW_TBP_LOW, ROW_TAP_LOW: ready_age = LATE_LOW ? 3'd4 : 3'd3;
       ROW_TAV_LOW: ready_age = SPLIT ? 3'd4 : 3'd5;
       ROW_TAV_HIGH: ready_age = 3'd5;
       default: ready_age = 3'd3;

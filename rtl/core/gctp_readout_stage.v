@@ -19,6 +19,7 @@ module gctp_readout_stage #(
   localparam integer SLOTS = 8;
   localparam integer LANES = ITEMS / SLOTS;
   localparam [0:0] SPLIT = (ITEMS > ROW_W) ? 1'b1 : 1'b0;
+  localparam [0:0] SLOT_ROWS = (ITEMS == 2 * ROW_W) ? 1'b1 : 1'b0;  // four whole slots a row
   localparam [2:0] SLOT_LAST = 3'd7;
 
   // SLOT REGISTERS
@@ -37,11 +38,39 @@ module gctp_readout_stage #(
   end
 
   generate
-    if (SPLIT) begin : g_split
+    if (SLOT_ROWS) begin : g_split
 
       // TWO ROWS, SLOTS 0 TO 3 AND 4 TO 7
       assign row_low  = {slot_reg[3], slot_reg[2], slot_reg[1], slot_reg[0]};
       assign row_high = {slot_reg[7], slot_reg[6], slot_reg[5], slot_reg[4]};
+
+    end else if (SPLIT) begin : g_split_vector
+
+      // TWO ROWS CUT FROM THE WHOLE VECTOR, HELD FROM SLOT 7 TO SLOT 7 OF THE NEXT EVENT
+      // Item 512 falls inside a slot, so the lower row needs the last slots too. Both rows are
+      // written while the whole vector is held, the lower one a crossing later than with four
+      // slots a row.
+      reg [ITEMS-1:0] vector_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          vector_reg <= {ITEMS{1'b0}};
+        end else if (stream_valid && stream_slot == SLOT_LAST) begin
+          vector_reg <= {
+            stream_bits,
+            slot_reg[6],
+            slot_reg[5],
+            slot_reg[4],
+            slot_reg[3],
+            slot_reg[2],
+            slot_reg[1],
+            slot_reg[0]
+          };
+        end
+      end
+
+      assign row_low  = vector_reg[ROW_W-1:0];
+      assign row_high = {{(2 * ROW_W - ITEMS) {1'b0}}, vector_reg[ITEMS-1:ROW_W]};
 
     end else begin : g_whole
 
