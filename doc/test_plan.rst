@@ -616,6 +616,11 @@ unit tests of their units, against expectations computed from the specification.
      - ``cal_arbiter``
    * - a reference reset shorter than a core clock period that the reference counter takes
      - ``monitor``
+   * - every beat of every record at 1,024, 768 and 256 items (256 with one partition), where 768
+       stands for the item counts from 520 to 1,016 at which item 512 falls inside a stream slot;
+       windows of 0 to 3 changed at block boundaries, L1As back to back and in overlapping windows,
+       ``TREADY`` back-pressure, dropped records and a core reset under traffic
+     - ``readout``, ``readout_768``, ``readout_256``
 
 Coverage
 --------

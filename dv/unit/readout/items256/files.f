@@ -1,0 +1,3 @@
++define+READOUT_ITEMS=256
++define+READOUT_PARTS=1
+-f dv/unit/readout/files.f

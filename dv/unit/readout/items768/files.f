@@ -1,0 +1,2 @@
++define+READOUT_ITEMS=768
+-f dv/unit/readout/files.f
