@@ -171,6 +171,7 @@ module gctp_regs #(
   wire sel_table;
   wire sel_read_only;
   wire sel_held;
+  wire sel_seed;
   wire [1:0] sel_unit;
   wire [31:0] register_rdata;
   wire [5:0] shadow_index;
@@ -243,9 +244,8 @@ module gctp_regs #(
   // PS_SEED is a register that the prescaler serves, so only its writes wait out the window. A
   // PS_SEED write answers four cycles after it starts, and it starts in phases 1 to 6 only, because
   // a lock raises host_hold in phase 1 and the window edge falls in phase 0.
-  wire seed_access = sel_table && (addr_reg[17:7] == GCTP_REG_PS_SEED[19:9]);
-  wire seed_read = seed_access && !access_write;
-  wire seed_write = seed_access && access_write;
+  wire seed_read = sel_seed && !access_write;
+  wire seed_write = sel_seed && access_write;
   wire seed_phase = !st_phase_locked || ((phase >= PHASE_SEED_FIRST) && (phase <= PHASE_SEED_LAST));
   wire host_start = executing && sel_host && (!host_hold || seed_read) && (!seed_write || seed_phase);
   wire host_done = (state_reg == STATE_HOST) && (|(host_valid_reg & host_ack) || sa_done);
@@ -375,6 +375,7 @@ module gctp_regs #(
       .sel_table(sel_table),
       .sel_read_only(sel_read_only),
       .sel_held(sel_held),
+      .sel_seed(sel_seed),
       .sel_unit(sel_unit),
       .commit(commit),
       .wdata(access_wdata),

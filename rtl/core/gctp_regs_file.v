@@ -16,6 +16,7 @@ module gctp_regs_file #(
     output wire sel_table,
     output wire sel_read_only,
     output wire sel_held,
+    output wire sel_seed,
     output wire [1:0] sel_unit,
     input wire commit,  // write takes effect at this edge
     input wire [31:0] wdata,
@@ -205,6 +206,7 @@ module gctp_regs_file #(
   wire [7:0] addr_low = addr[7:0];
   wire in_registers = (addr[19:12] == 8'h00);
   wire [3:0] ecr_slot = addr[7:4] - GCTP_REG_ECR_CTRL[7:4];
+  wire decode_seed = in_registers && (addr[11:9] == GCTP_REG_PS_SEED[11:9]);
 
   reg [1:0] decode_kind;
   reg [5:0] decode_number;
@@ -234,8 +236,7 @@ module gctp_regs_file #(
     end
     if (addr[19:12] == GCTP_TAB_ITEM_PRESCALE[19:12] ||
         addr[19:12] == GCTP_TAB_ITEM_PSMODE[19:12] ||
-        addr[19:12] == GCTP_TAB_ITEM_CUT[19:12] ||
-        (in_registers && addr[11:9] == GCTP_REG_PS_SEED[11:9])) begin
+        addr[19:12] == GCTP_TAB_ITEM_CUT[19:12] || decode_seed) begin
       decode_kind = KIND_TABLE;
       decode_unit = GCTP_HOST_PRESCALE[1:0];
     end
@@ -427,6 +428,7 @@ module gctp_regs_file #(
   reg [1:0] sel_unit_reg;
   reg sel_read_only_reg;
   reg sel_held_reg;
+  reg sel_seed_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -436,6 +438,7 @@ module gctp_regs_file #(
       sel_unit_reg      <= 2'd0;
       sel_read_only_reg <= 1'b0;
       sel_held_reg      <= 1'b0;
+      sel_seed_reg      <= 1'b0;
     end else if (load) begin
       sel_kind_reg      <= decode_kind;
       sel_number_reg    <= decode_number;
@@ -443,6 +446,7 @@ module gctp_regs_file #(
       sel_unit_reg      <= decode_unit;
       sel_read_only_reg <= (decode_kind == KIND_REG) && decode_read_only;
       sel_held_reg      <= (decode_kind == KIND_REG) && decode_held;
+      sel_seed_reg      <= decode_seed;
     end
   end
 
@@ -450,6 +454,7 @@ module gctp_regs_file #(
   assign sel_table = sel_kind_reg == KIND_TABLE;
   assign sel_read_only = sel_read_only_reg;
   assign sel_held = sel_held_reg;
+  assign sel_seed = sel_seed_reg;
   assign sel_unit = sel_unit_reg;
 
   // STORAGE
