@@ -200,6 +200,16 @@ module gctp_pattern_gen #(
     end
   end
 
+  // A build with fewer input ports keeps the entries of the others but presents none of them.
+  generate
+    if (PORTS < GCTP_PATTERN_PORTS) begin : g_absent_ports
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_ports = ^out_ports_reg[GCTP_PATTERN_PORTS-1:PORTS];
+      wire unused_bits = ^out_bits_reg[ROW_W-1:32*PORTS];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   genvar port;
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_port
