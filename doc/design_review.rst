@@ -280,3 +280,37 @@ in flight, and the 96-slot store holds at most 86 crossings.
      - Stated: they never share a crossing, with the assertion ``a_push_pop_apart``.
      - every top-level test
 
+
+Other sizes
+-----------
+
+When the builds were first run at the layout sizes, the RTL and the model were read again for
+rules that hold only at the two full sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With 520 to 1,016 items, item 512 falls inside a slot, but the readout builder put slots 0
+       to 3 into the lower row of a record's vector, so from beat 6 on every vector beat was
+       shifted.
+     - serious
+     - Both rows are cut from the whole vector, and the lower TBP and TAP rows are written a
+       crossing later in such builds.
+     - ``readout_768`` (fails on the old RTL), ``readout`` and ``readout_256``
+   * - The model took the orbit length and the pattern table's layout of the full sizes, so it
+       mispredicted every block and pattern word at a 256-crossing orbit or with 4 input ports.
+     - serious (model)
+     - The model takes the build's orbit and places pattern word k of port p at 8k + p in every
+       build, as specified.
+     - ``top_pnr_gate_level``, ``sa_pnr_gate_level``
+   * - At 8 terms the matrix's host read multiplexers have select values past the end of their
+       vectors. Only requests outside the build reach them, and those answer with an error, so no
+       read returns their value.
+     - note
+     - None in the RTL. The layout's equivalence check treats those values as free.
+     - ``top_pnr_gate_level``, the layout's equivalence check
