@@ -309,8 +309,9 @@ rules that hold only at the two full sizes.
        build, as specified.
      - ``top_pnr_gate_level``, ``sa_pnr_gate_level``
    * - At 8 terms the matrix's host read multiplexers have select values past the end of their
-       vectors. Only requests outside the build reach them, and those answer with an error, so no
-       read returns their value.
+       vectors. They are reached only while a request of another kind or outside the build is
+       held, and then the read data takes another input or the answer is an error, so no read
+       returns their value.
      - note
      - None in the RTL. The layout's equivalence check treats those values as free.
      - ``top_pnr_gate_level``, the layout's equivalence check
