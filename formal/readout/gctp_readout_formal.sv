@@ -338,6 +338,7 @@ module gctp_readout_formal #(
   always_comb begin
     if (rst_n) begin
       assert (count <= 5'd16);
+      assert (dut.u_queue.full_reg == (count == 5'd16));
       assert (issue_offset <= count && issue_offset <= 5'd1);
       assert (5'(count) + 5'(pending) <= 5'd16);
       if (phase == 4'd9 && !dut.u_queue.busy_reg) assert (count <= 5'd14);

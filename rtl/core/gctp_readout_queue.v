@@ -58,7 +58,7 @@ module gctp_readout_queue #(
   wire [INDEX_W-1:0] tail_index = tail_reg[INDEX_W-1:0];
   wire [INDEX_W-1:0] issue_index = issue_reg[INDEX_W-1:0];
   wire [PTR_W-1:0] count = tail_reg - head_reg;
-  wire full = count == RECORDS[PTR_W-1:0];
+  reg full_reg;
 
   // ENTRIES
   reg [1:0] part_reg[0:RECORDS-1];
@@ -69,7 +69,22 @@ module gctp_readout_queue #(
   reg [SLOTS_W-1:0] slots_reg[0:RECORDS-1];
   reg [AGE_W-1:0] age_reg[0:RECORDS-1];  // crossings since the L1A crossing
 
-  wire push_fits = !full;
+  wire push_fits = !full_reg;
+
+  // FULL FLAG
+  // A push and a last beat in one cycle leave the count as it was, and a full queue takes no push.
+  wire push_to_full = push_accept && !record_done && (count == RECORDS[PTR_W-1:0] - 1'b1);
+  wire pop_from_full = record_done && full_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_reg <= 1'b0;
+    end else if (push_to_full) begin
+      full_reg <= 1'b1;
+    end else if (pop_from_full) begin
+      full_reg <= 1'b0;
+    end
+  end
 
   // L1ID FILL, ONE ENTRY PER PARTITION
   reg [INDEX_W-1:0] fill_index_reg[0:PARTS-1];
