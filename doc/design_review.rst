@@ -120,8 +120,10 @@ Second reading
        ``busy_out``.
      - ``sa_slave_readout``, ``sa_slave_readout_links`` and ``sa_slave_readout_small`` (the
        loss with too small a threshold) against the model; ``standalone_slave_readout``,
-       ``standalone_slave_readout_links`` and ``standalone_slave_readout_small`` against
-       expectations computed in the stand-alone testbench
+       ``standalone_slave_readout_links``, ``standalone_slave_readout_links_max`` (links of 0
+       and 30 cycles at the upstream phase that needs the most entries) and
+       ``standalone_slave_readout_small`` against expectations computed in the stand-alone
+       testbench
    * - One held calibration request is granted on every calibration crossing.
      - serious
      - A granted requester is ignored until its request has been zero on two successive samples.
