@@ -126,20 +126,20 @@ Measured on this release with the make target named in each row.
 | latency, aligner output to timing word | exactly 8 crossings for every item, port and configuration | 8 crossings on every port for all 1,024 items over three configurations, and in every other top-level test | `make test-top_latency` |
 | counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random`, `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views | `make test-top_count_random` and likewise |
 | counting in the stand-alone build, the same check | zero mismatches | 0 mismatches in `sa_count_random` (three blocks of 2 to 3 orbits) | `make test-sa_count_random` |
-| slave-mode readout: upstream dead-time 0, an upstream L1A on every crossing, `tready` low | no record lost or duplicated with `SA_BUSY_THRESH` set for the round trip | 0 lost, 0 duplicated, `readout_overflow` clear, with links of 7 and 5 cycles and of 18 and 12 cycles; with too small a threshold records are lost and `readout_overflow` is set, as the specification allows | `make test-sa_slave_readout`, `make test-sa_slave_readout_links`, `make test-sa_slave_readout_small`, `make test-sa_slave_busy_drops` |
+| slave-mode readout: upstream dead-time 0, an upstream L1A on every crossing, `tready` low | no record lost or duplicated with `SA_BUSY_THRESH` set for the round trip | 0 lost, 0 duplicated, `readout_overflow` clear, with links of 7 and 5 cycles, of 18 and 12 cycles, and of 0 and 30 cycles at the upstream phase that needs the most entries; with too small a threshold records are lost and `readout_overflow` is set, as the specification allows | `make test-sa_slave_readout`, `make test-sa_slave_readout_links`, `make test-standalone_slave_readout_links_max`, `make test-sa_slave_readout_small`, `make test-sa_slave_busy_drops` |
 | dead-time correction factors from counts and from per-bunch dead-time | reproduced exactly from the hardware counts, and agreeing within the test plan's binomial tolerance | both factors of every luminosity item reproduced to 1e-9; blocks cut by a re-lock are not checked for agreement | `make test-top_count_orbit_errors`, `make test-top_count_switch` |
 | prescale accuracy, random mode, 100,000 TBPs | within 3 sigma of 1/P | P = 1: exact; 1.5: -0.98 sigma; 7.25: -1.01 sigma; 1,000: -1.10 sigma | `make prescale-accuracy` |
 | prescale accuracy, deterministic mode | exact | floor(K/P) exactly for P = 1, 1.5, 7.25 and 1,000, and over 2^24 TBPs per item with the accumulators past 2^32 | `make prescale-accuracy`, `make test-prescaler_accumulator` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
-| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 26 tasks pass in 30.1 CPU minutes. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by PDR (bucket limits 5 to 32 on the word through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 26 tasks pass in 19.8 CPU minutes and 3.5 minutes wall. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation) and p6 (records) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` over every registered testbench | 90% of lines and of branches, cover goals reached | lines 99.9% (3,199 of 3,203) and branches 99.9% (1,275 of 1,276) over 113 runs of every registered testbench; every model goal and all 11 cover properties of the checkers reached; 149 line points and 38 branches excluded, each with its reason. In the CI run below the target failed on the `monitor` unit test, whose short reference reset was then driven with a reference clock faster than the core clock, outside the specification; the test was corrected and the target rerun alone | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 43 rows of 16 units: 32 killed, 10 proved equivalent, 1 waived (m031, whose proof passes but takes about 22 CPU-minutes); 25.2 CPU minutes | `make mutants` |
-| CI time | about 30 minutes on 8 cores and at most 180 CPU minutes | 48.9 minutes wall and 196.7 CPU minutes for the six targets: lint 0.5, test 42.8, elab under 0.1, coverage 90.9, formal 37.3, mutants 25.2. A second coverage run shared the machine for the last 30 minutes of it. Missed, see the known issues | `.ci/run` |
-| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +191.9 ps by the synthesis estimate, 2,128,851 cells, 290 RAM macros | `make synth-central` |
-| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +315.2 ps by the synthesis estimate, 862,384 cells, 260 RAM macros | `make synth-standalone` |
-| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | readout builder +369.8 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, register block +799.2 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps | `make synth-gctp_readout` and likewise |
+| line and branch coverage of `rtl/` over every registered testbench | 90% of lines and of branches, cover goals reached | lines 99.9% (3,222 of 3,226) and branches 99.9% (1,293 of 1,294) over 122 runs of every registered testbench; every model goal and all 11 cover properties of the checkers reached; 149 line points and 38 branches excluded, each with its reason | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 43 rows of 16 units: 32 killed, 10 proved equivalent, 1 waived (m031, whose proof passes but takes about 22 CPU-minutes); 22.6 CPU minutes | `make mutants` |
+| CI time | about 30 minutes on 8 cores and at most 180 CPU minutes | 34.1 minutes wall and 176.3 CPU minutes for the six targets on a clean clone with an empty HOME: lint 0.5, test 34.0, elab under 0.1, coverage 99.1, formal 19.9, mutants 22.7 (see the known issues) | `.ci/run` |
+| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +231.7 ps by the synthesis estimate, 2,131,244 cells, 290 RAM macros | `make synth` |
+| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +273.3 ps by the synthesis estimate, 863,523 cells, 260 RAM macros | `make synth` |
+| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, register block +783.4 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps | `make synth-gctp_readout` and likewise |
 
 ### Layout
 
@@ -149,53 +149,58 @@ and 4 input ports in the stand-alone build and four partitions and 2 input ports
 one. Each keeps every unit, both counter sets with their four banks, the histogrammer, the readout
 store and every RAM macro kind of its full size. The settings are in `syn/pnr/config.mk` and the
 constraints in `syn/pnr/gctp_pnr.sdc` (core clock 2.5 ns, reference clock 10 ns, asynchronous,
-separate minimum and maximum delays on every port). Each layout takes 20 to 30 minutes on four
-cores, so `make pnr` runs outside CI. Each step was run through its own target of `make pnr-BUILD`
-and the figures read by `syn/pnr/report.py`. The layouts were made before the last timing change
-of the readout builder and were not redone: the central build's synthesis then missed 2.5 ns by
-13.0 ps on the path that change shortened, and the layout's repair closed it. The stand-alone
-build synthesized from this release's RTL has 267,867 cells and +359.0 ps
-(`make pnr-synth-standalone`).
+separate minimum and maximum delays on every port). `make pnr` runs outside CI.
+
+Synthesis for the layout keeps every register of the RTL and keeps the core's units apart with
+their RTL ports, so that the netlist is proved against the RTL unit by unit, each unit with the
+others as boxes compared at their pins. The layout flattens the units, and the routed netlist is
+proved equal to that synthesized netlist register by register. The synthesized netlist of each
+build also runs the `gate_level` scenario of the top-level testbench against the model, in four
+states from unknown values. The same scenario runs on the RTL at both sizes in CI
+(`top_pnr_gate_level`, `sa_pnr_gate_level`).
+
+Figures of `make pnr` (both builds, 11.5 minutes on eight cores), on this release's RTL:
 
 | figure | stand-alone | central |
 | --- | --- | --- |
-| cells after synthesis | 267,756 | 257,166 |
-| cells after routing (no taps or fillers) | 326,098 | 295,442 |
-| cell and macro area / die area (um2) | 102,813 / 281,102 | 93,946 / 260,557 |
+| cells after synthesis | 274,556 | 266,897 |
+| worst setup slack after synthesis, WC (ps) | +20.4 | -208.3 |
+| cells after routing (no taps or fillers) | 324,095 | 308,510 |
+| cell and macro area / die area (um2) | 103,353 / 284,063 | 95,680 / 264,156 |
 | RAM macros | 31 | 29 |
-| worst setup / hold slack, WC (ps) | +506.9 / +43.2 | +527.9 / +44.9 |
-| worst setup / hold slack, BC (ps) | +1077.7 / +5.4 | +1049.6 / +6.0 |
+| worst setup / hold slack, WC (ps) | +372.1 / +48.2 | +378.6 / +50.2 |
+| worst setup / hold slack, BC (ps) | +1015.3 / +6.0 | +970.5 / +9.6 |
 | unrouted nets, router DRC violations | 0, 0 | 0, 0 |
+| synthesized netlist equal to RTL, unit by unit | 19 of 19 units proved | 17 of 17 units proved |
 | routed netlist equal to synthesized netlist | proved | proved |
-| synthesized netlist equal to RTL | no answer in 3,600 s (see known issues) | no answer in 3,600 s |
 | control outputs known after reset from an unknown start | yes | yes |
-| top-level test of the synthesized netlist | not run (see known issues) | not run |
+| `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed, 42,084 cycles, 0 mismatches |
+
+The negative slack of the central build after synthesis is the synthesis estimate with every
+register kept, before placement. The routed builds meet both corners. The equivalence jobs do not
+judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: `.ci/run` took 48.9 minutes and 196.7 CPU minutes on 8 cores, against the aim of about
-  30 minutes and at most 180 CPU minutes. `make coverage` alone took 90.9 CPU minutes, because it
-  runs every top-level scenario and the reference model a second time, now in Verilator, and
-  builds both top-level testbenches with coverage (about 20 CPU minutes). On 2 cores the run is
-  expected to need about 100 minutes, inside the 120-minute limit but with little margin. In that
-  run `make formal` passed all 26 tasks but failed its own budget of 35 CPU minutes at 37.3, with a
-  second coverage run sharing the machine; run alone afterwards it passed all 26 tasks in
-  30.1 CPU minutes and 5.2 minutes wall (`make formal`). With that figure the six targets add up to
-  about 190 CPU minutes, so `make coverage` still needs to shed about a quarter of its time.
-- Layout size: the reduced builds have 267,756 (stand-alone) and 257,166 (central) cells after
-  synthesis, against the aim of about 150,000. The histogrammer, monitoring port, readout builder
-  and register file barely shrink with the parameters, and no parameter leaves a unit out, so no
-  unit was laid out alone. Both layouts meet every routing and timing rule at this size.
-- Layout equivalence: the routed netlists are proved equal to the synthesized ones, but the
-  synthesized netlists against the RTL ended with no answer (exit 2) after 3,600 s for both builds.
-  The checker finds no partner for about 1,830 registers that synthesis merged or found constant. A
-  unit-by-unit proof was not set up.
-- Gate-level test: the top-level test of the synthesized netlist does not build, because the
-  testbench and the model know only the two full-size builds and no scenario fits the reduced
-  sizes. In a trial on local copies, the stand-alone netlist gave logs identical to the RTL over
-  32,131 cycles. The central netlist answered PS_SEED writes in 6 cycles where the RTL took 10,
-  probably because it was synthesized before the PS_SEED write phases changed. That was not rerun,
-  and the model disagreed with the RTL at the reduced sizes, which is not explained.
+- CI time: `.ci/run` took 34.1 minutes and 176.3 CPU minutes on this 8-core machine, inside the
+  180 CPU minutes but over the aim of about 30 minutes, with little margin. An earlier run of the
+  same targets took about 1.3 times the CPU time on the integration machine, where this run would
+  pass 180. `make coverage` takes more than half of it, because it runs every top-level scenario
+  and the model a second time in Verilator, where the full-size design simulates about twice as
+  slowly as in the simulator of `make test`; a profile puts 97% of that time in the design's own
+  code. On 2 cores the run is expected to need about 90 minutes at this machine's speed.
+- Layout size: the reduced builds have 274,556 (stand-alone) and 266,897 (central) cells after synthesis, against the aim
+  of about 150,000, after a second attempt. The histogrammer, monitoring port, readout builder and
+  register file barely shrink with the parameters, and fewer items or input ports take the counter
+  banks below 4,096 bits, so that they become flops: the stand-alone build at 32 items and 2 input
+  ports gave 271,878 cells. No unit was laid out alone at full size.
+- Layout hold margin: the worst hold slack at the BC corner is +6.0 ps (stand-alone) and +9.6 ps
+  (central). It is positive, but leaves little margin.
+- Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
+  other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
+  synthesized build against the RTL gave no answer in 900 s. The jobs list both clocks, so
+  crossings and glitches are not judged, and at 8 terms the matrix's read selects that pass the
+  ends of their vectors (see the design review) are free values in the reference.
 - L1A implies TAV is proved only to 200 cycles (20 crossings), and the aligner latency
   (`a_p5_align_latency`) is not proved. Both run as assertions in every top-level test.
 - The deliberate dead-time and bucket bugs (p2, p2b) fail their assertions and the induction of
@@ -211,21 +216,16 @@ build synthesized from this release's RTL has 267,867 cells and +359.0 ps
 - The block-record queue keeps a record that arrives as a full queue gives one up, but the arrival
   cycle is not visible at the ports. `sa_mon_record_queue` reaches the case and checks every later
   read, in `make test-long` only.
-- `top_count_flush` does not catch the deliberate bug p5b (a front-counter clear that drops its
-  own cycle's increment), because its items never meet the flush cycle. `top_count_random` does.
-- The cover property `c_gate_ref_reset` of the monitor checker is also hit by the reset at the
-  start of each run, so its count says little.
-- The model adds one to the orbit number without the wrap at 2^32 when it predicts the
-  calibration turn. Simulation cannot reach that orbit, and the unit test of the arbiter checks the
-  wrap.
-- In a Verilator run that started every flop at zero (CI starts from random values), the model saw
-  `irq` as unknown for the whole run, so its `irq` check was idle there. The testbench's `irq` log
-  starts from an unknown value, and the cause is not yet found.
 - The CI seeds of `sa_random` and `sa_count_random` use blocks of 2 to 3 orbits. Blocks of 2 to 10
   orbits run in `make test-long`.
 - No proof covers the stand-alone build's pattern generator or slave mode.
 - In the formal build (12-crossing orbit) the host hold window leaves two crossings per orbit for
   table and shadow writes, and a block lasts at least two orbits because the drain outlasts the
   first decision point.
+- The specification does not say what an aligner `tag_offset` of 2 x ORBIT or more does (it never
+  matches, and the 12-bit field allows such values when ORBIT is 2,047 or less), and the slave
+  interface assumes ORBIT of at most 4,095, which the specification does not state.
+- The readout unit tests lose the crossing lock only at reset, and the TAV stream always arrives
+  in phases 1 to 8.
 - The register block's and the stand-alone units' unit-test models were written by the designers
   of those units from the specification.
