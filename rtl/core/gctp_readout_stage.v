@@ -44,12 +44,12 @@ module gctp_readout_stage #(
       assign row_low  = {slot_reg[3], slot_reg[2], slot_reg[1], slot_reg[0]};
       assign row_high = {slot_reg[7], slot_reg[6], slot_reg[5], slot_reg[4]};
 
-    end else if (SPLIT) begin : g_split_vector
+    end else begin : g_vector
 
-      // TWO ROWS CUT FROM THE WHOLE VECTOR, HELD FROM SLOT 7 TO SLOT 7 OF THE NEXT EVENT
-      // Item 512 falls inside a slot, so the lower row needs the last slots too. Both rows are
-      // written while the whole vector is held, the lower one a crossing later than with four
-      // slots a row.
+      // WHOLE VECTOR, HELD FROM SLOT 7 TO SLOT 7 OF THE NEXT EVENT
+      // Holding it a full crossing lets a vector of one row be written at the phase of the upper
+      // row of a split build, and lets a build whose item 512 falls inside a slot cut both rows
+      // from it, the lower one written a crossing later than with four slots a row.
       reg [ITEMS-1:0] vector_reg;
 
       always @(posedge clk) begin
@@ -69,35 +69,13 @@ module gctp_readout_stage #(
         end
       end
 
-      assign row_low  = vector_reg[ROW_W-1:0];
-      assign row_high = {{(2 * ROW_W - ITEMS) {1'b0}}, vector_reg[ITEMS-1:ROW_W]};
-
-    end else begin : g_whole
-
-      // ONE ROW, HELD FROM SLOT 7 TO SLOT 7 OF THE NEXT EVENT
-      // A whole vector fits one row, and holding it a full crossing lets it be written at the
-      // same phase as the upper row of the split build.
-      reg [ITEMS-1:0] vector_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          vector_reg <= {ITEMS{1'b0}};
-        end else if (stream_valid && stream_slot == SLOT_LAST) begin
-          vector_reg <= {
-            stream_bits,
-            slot_reg[6],
-            slot_reg[5],
-            slot_reg[4],
-            slot_reg[3],
-            slot_reg[2],
-            slot_reg[1],
-            slot_reg[0]
-          };
-        end
+      if (SPLIT) begin : g_cut
+        assign row_low  = vector_reg[ROW_W-1:0];
+        assign row_high = {{(2 * ROW_W - ITEMS) {1'b0}}, vector_reg[ITEMS-1:ROW_W]};
+      end else begin : g_one_row
+        assign row_low  = {{(ROW_W - ITEMS) {1'b0}}, vector_reg};
+        assign row_high = {ROW_W{1'b0}};
       end
-
-      assign row_low  = {{(ROW_W - ITEMS) {1'b0}}, vector_reg};
-      assign row_high = {ROW_W{1'b0}};
 
     end
   endgenerate
