@@ -136,7 +136,7 @@ Measured on this release with the make target named in each row.
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation) and p6 (records) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
 | line and branch coverage of `rtl/` over every registered testbench | 90% of lines and of branches, cover goals reached | lines 99.9% (3,209 of 3,213) and branches 99.9% (1,291 of 1,292) over 122 runs of every registered testbench; every model goal and all 11 cover properties of the checkers reached; 149 line points and 38 branches excluded, each with its reason | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 43 rows of 16 units: 32 killed, 10 proved equivalent, 1 waived (m031, whose proof passes but takes about 22 CPU-minutes); 22.6 CPU minutes | `make mutants` |
-| CI time | about 30 minutes on 8 cores and at most 180 CPU minutes | 34.1 minutes wall and 176.3 CPU minutes for the six targets on a clean clone with an empty HOME, run before the last two changes to the readout builder (the queue's full flag and its stage's vector register), whose tests, proofs, coverage and layout were rerun: lint 0.5, test 34.0, elab under 0.1, coverage 99.1, formal 19.9, mutants 22.7 (see the known issues) | `.ci/run` |
+| CI time | about 30 minutes on 8 cores and at most 180 CPU minutes | 34.1 minutes wall and 176.3 CPU minutes for the six targets on a clean clone with an empty HOME, run before the last change to the readout builder (one vector register in its stage), whose tests, proofs, coverage and layout were rerun: lint 0.5, test 34.0, elab under 0.1, coverage 99.1, formal 19.9, mutants 22.7 (see the known issues) | `.ci/run` |
 | synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +231.7 ps by the synthesis estimate, 2,131,244 cells, 290 RAM macros | `make synth` |
 | synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +273.3 ps by the synthesis estimate, 863,523 cells, 260 RAM macros | `make synth` |
 | unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, register block +783.4 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps | `make synth-gctp_readout` and likewise |
