@@ -5,6 +5,7 @@ import json
 import os
 import re
 import resource
+import shlex
 import shutil
 import subprocess
 import sys
@@ -77,23 +78,10 @@ def flatten(path, lines):
 
 def run_logged(command, log):
     """Runs a build step into its log and returns its status and the CPU seconds of the step and
-    every process that it started."""
-    log.write("$ " + " ".join(command) + "\n")
-    log.flush()
-    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
-    timer = threading.Timer(BUILD_TIMEOUT, process.kill)
-    timer.start()
-    try:
-        _, status, usage = os.wait4(process.pid, 0)
-    except BaseException:
-        process.kill()
-        raise
-    finally:
-        timer.cancel()
-    process.returncode = os.waitstatus_to_exitcode(status)
-    seconds = usage.ru_utime + usage.ru_stime
-    log.write(f"# exit {process.returncode}, {seconds:.1f} s CPU\n")
-    return process.returncode, seconds
+    every process that it started. A step past its time-out is stopped with all its processes."""
+    returncode, _, _, seconds = run_tests.run_command(
+        shlex.join(command), dict(os.environ), log, BUILD_TIMEOUT)
+    return returncode, seconds
 
 
 def slug(directory):
