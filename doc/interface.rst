@@ -295,6 +295,86 @@ which is never zero. The state of a lane is never zero.
 
 TAP of item i = TBP_i AND accepted_i.
 
+Hot-item rule
+-------------
+
+An item that fires in empty bunches is usually noise or beam background. The hot-item rule counts
+each item in a chosen empty bunch group and, when the count of a window reaches the item's
+threshold, raises the item's prescale from a later block on. The raise is a setting of a whole
+block, so every block has one prescale per item.
+
+``HOT_CTRL`` holds the settings: the enable, the empty group G, the shift k and the window m. It is
+in the PRESCALE group, so a change of any field takes effect at a boundary where PRESCALE swaps, and
+that boundary also clears the rule (see *New menu*). A shift of 0 acts as 1. ``HOT_THRESH[i]`` is
+the 16-bit threshold of item i, and 0 switches the rule off for that item.
+
+*Source and counts.* The source of item i for event n is the item bit itself (the AND of its terms,
+before the bunch-group mask and the prescale) AND bit G of the bunch-group word of event n, read as
+for the TBP. Each item has a 16-bit count. Windows follow each other back to back: an event starts a
+window when it is the first event of an orbit whose ``ORBIT_NUMBER`` modulo 2^m is 0, with G and m
+the active settings of the event's block. The event that starts a window sets the count to the
+event's source, and every other event adds its source to the count, which stops at 65,535. A window
+ends with the last event before the next event that starts a window, so it holds 2^m orbits, some
+of them cut short by a re-lock. The first window starts at the crossing lock.
+
+*Judgment.* When a window ends, item i is a candidate when ``HOT_THRESH[i]`` is not 0 and the count
+after the window's last event is at least ``HOT_THRESH[i]``, so a threshold of 65,535 can trip. The
+threshold is the value held when the window ends. ``HOT_THRESH`` is a table with one copy and no
+bank, so a write takes effect when it is done. Table accesses wait out the host hold window, and a
+window that ends at a crossing numbered ORBIT - 1 is judged inside it. A window that ends early, at
+a re-lock, is dropped anyway (see *Commit*).
+
+*Commit.* The candidates of a window are committed one orbit later. Let F be the orbit that follows
+the window and c the event crossing of the first event after F. In phase 0 of local crossing c + 2
+the flag ``HOT_FLAG[i]`` of every candidate i is set, all at once. A window commits nothing when an
+orbit error (early orbit, missing orbit or re-lock, each an error of the event of its crossing)
+occurred for any event of the window or of F. This is the same as the orbit-error busy holding for
+one of those events. So a window whose crossings may have been misnumbered around a re-lock, an
+early or a missing orbit pulse never sets a flag.
+
+*Flags.* ``HOT_FLAG`` is sticky. Software clears a flag by writing 1 to it. When a write of 1 takes
+effect in the cycle of a commit, the flag is set after that cycle if its item is a candidate, and
+cleared otherwise: the commit wins. ``HOT_FLAG`` and ``HOT_MASK`` are served at any time, also in
+the hold window. ``STATUS.hot_item`` is set in the cycle after a commit that sets a flag that read 0
+before the commit, and drives ``irq`` through ``IRQ_MASK`` like every status bit.
+
+*Mask.* At the boundary decision (phase 0 of local crossing ORBIT - 3) the sequencer latches the
+mask of raised items of the next block: the flags as the decision sees them, ANDed with
+``HOT_CTRL.enable``. A write of 1 to clear that takes effect in the decision cycle is not seen by
+it, as for any write. The mask applies to every event of the new block, from its first event, and
+holds for the whole block. A flag set or cleared in the middle of a block changes the mask only at
+the next boundary. While the enable is 0 the flags are still counted, judged and committed, and the
+mask is empty.
+
+*New menu.* When a decision latches any of TERM_SELECT, TERM_TABLE, ITEM, PRESCALE or BUNCH_GROUP,
+the mask of the new block is empty. In phase 0 of local crossing c0 + 2, where c0 is the first event
+of the new block, every flag and every candidate is cleared, so a window that ended before c0 and
+has not committed yet commits nothing (a commit due in that cycle is dropped). A window that holds
+events of both blocks is not judged. A window that starts at c0 is judged as usual. An index that
+names another item after the swap therefore never inherits the old item's raise or counts.
+
+*Raise.* For an item whose mask bit is set, the prescaler uses Q' and C' in place of Q and C:
+
+- Q = 0: the item stays disabled.
+- Otherwise let Qe = 256 when Q < 256 and Qe = Q otherwise, and Ce = floor(2^32 / Qe), which is the
+  stored cut. When Qe·2^k ≤ 2^32 - 1, Q' = Qe·2^k and C' = Ce >> k, which equals
+  floor(2^32 / Q'). Otherwise Q' = 2^32 - 1 and C' = 1.
+
+Both modes then follow the prescaler rules with Q' and C', so a raised item with 0 < Q < 256 is no
+longer accepted on every TBP. The deterministic accumulator of an item whose mask bit changes at a
+boundary is set to zero on the first event of the new block, before that event's TBP is applied.
+A PRESCALE swap sets every accumulator to zero as before. ``ITEM_CUT`` keeps showing the cut of the
+shadow prescale.
+
+*Readback.* ``HOT_MASK`` reads the mask of the current block. It changes in phase 0 of local
+crossing c0 + 2 of the first event c0 of a block, together with the flag clear of a new menu. Each
+block's mask stays with its counter set: the mask of the closed block is read through the
+monitoring port with the closed set, and the block record says whether any item of the block was
+raised.
+
+*Reset.* A core reset clears the counts, candidates, flags and both masks, every window, both
+copies of ``HOT_CTRL`` and the whole ``HOT_THRESH`` table. Windows restart at the next crossing lock.
+
 Veto, L1A and trigger type
 --------------------------
 
@@ -461,7 +541,7 @@ is cleared. At the boundary:
 
 *Host hold window.* Once the crossing counter is locked, the hold window covers the local crossings
 numbered ORBIT - 4 to ORBIT - 1 and 0 to 5 of every orbit, the first six crossings after the lock
-included. Writes to shadowed registers (also ``HIST_SEL`` and ``PS_SEED``), to tables, to ``LB_ARM`` and
+included. Writes to shadowed registers (also ``HIST_SEL``, ``PS_SEED`` and ``HOT_CTRL``), to tables, to ``LB_ARM`` and
 to ``LB_CMD`` are held in the window, and so are table reads. The control port checks the window in the cycle
 before it carries out an access: the cycle before ``BVALID`` rises for a register write, the cycle
 before the table access starts for a table access. A held access is carried out after the window. So
@@ -508,7 +588,7 @@ copied to the active copy, and both then hold the same value. After reset both h
      - ``ITEM_TERMS``, ``ITEM_ENABLE``, ``ITEM_BGMASK``, ``ITEM_OUTPUT``
    * - 4
      - PRESCALE
-     - ``ITEM_PRESCALE``, ``ITEM_PSMODE`` (with the cuts), ``PS_SEED``
+     - ``ITEM_PRESCALE``, ``ITEM_PSMODE`` (with the cuts), ``PS_SEED``, ``HOT_CTRL``
    * - 5
      - BUNCH_GROUP
      - bunch-group maps
@@ -572,11 +652,12 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
      - ``STATUS``
      - W1C
      - [0] phase_error, [1] early_orbit, [2] missing_orbit, [3] relock, [4] align_error, [5]
-       block_closed, [6] boundary_waiting, [7] readout_overflow, [8] freq_done, [9] closed_ready
+       block_closed, [6] boundary_waiting, [7] readout_overflow, [8] freq_done, [9] closed_ready,
+       [10] hot_item
    * - 0x0000C
      - ``IRQ_MASK``
      - RW
-     - [9:0] as STATUS
+     - [10:0] as STATUS
    * - 0x00010
      - ``SCRATCH``
      - RW
@@ -814,6 +895,18 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
      - ``SA_PATTERN_RANGE``
      - S
      - [11:0] start crossing, [24:16] length (stand-alone)
+   * - 0x00D00
+     - ``HOT_CTRL``
+     - PRESCALE group
+     - [0] enable, [7:4] empty group G, [11:8] shift k, [15:12] window m (2^m orbits)
+   * - 0x00D80 + 4w
+     - ``HOT_FLAG``
+     - W1C
+     - [31:0] flags of items 32w to 32w+31, w below ceil(ITEMS/32)
+   * - 0x00E00 + 4w
+     - ``HOT_MASK``
+     - RO
+     - [31:0] raised items 32w to 32w+31 of the current block, w below ceil(ITEMS/32)
    * - 0x10000 + 4(8t+k)
      - ``TERM_SELECT``
      - table
@@ -850,6 +943,10 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
      - ``ITEM_CUT``
      - table, RO
      - [24:0] cut of the shadow prescale
+   * - 0x37000 + 4i
+     - ``HOT_THRESH``
+     - table, one copy
+     - [15:0] hot-item threshold of item i
    * - 0x40000 + 4n
      - ``BUNCH_GROUP``
      - table
@@ -880,8 +977,8 @@ host phases, so a host access never disturbs a trigger read. Flop tables are wri
      - 7,128 x 16 RAM
      - phase 1
      - 5, 6
-   * - term select, item tables, prescales
-     - flop arrays of 16 entries
+   * - term select, item tables, prescales, hot-item thresholds
+     - flop arrays of 16 entries (8 for the thresholds)
      - one entry per slot
      - any
 
@@ -1102,6 +1199,9 @@ Monitoring port
      - counter k of the open set
    * - 0x020000, 0x020008
      - block-record queue, beats 0 and 1 of the oldest record
+   * - 0x030000 + 8w
+     - raised mask of the closed set's block, items 64w to 64w+63 (item 64w + j in bit j), w below
+       ceil(ITEMS/64)
    * - 0x100000 + 8(24b + c)
      - closed histogram set, crossing b, channels 2c (bits 31:0) and 2c+1 (bits 63:32)
    * - 0x200000 + 8(12b + c)
@@ -1114,9 +1214,10 @@ Monitoring port
   with stable data until ``rready``.
 - Each beat is decoded on its own address (address bits 2:0 ignored), so a burst may run from one
   region into the next or into unmapped space. A beat is answered from the state at the time the
-  port fetches it, which is before its handshake and after the address handshake of its burst. A beat at an unmapped address, a beat of a burst with
-  another size or burst type, and a closed-set beat while ``MON_STATUS.closed_ready`` is 0 return
-  SLVERR with data zero. Other beats return OKAY. Crossings b at or above ORBIT are unmapped.
+  port fetches it, which is before its handshake and after the address handshake of its burst. A
+  beat at an unmapped address, a beat of a burst with another size or burst type, and a closed-set
+  beat (counters or raised mask) while ``MON_STATUS.closed_ready`` is 0 return SLVERR with data
+  zero. Other beats return OKAY. Crossings b at or above ORBIT are unmapped.
 - Writes are refused: the address is accepted, every data beat up to ``wlast`` is taken, and one
   response with ``bid`` = ``awid`` and SLVERR follows. Nothing changes. Reads and writes proceed
   independently.
@@ -1124,7 +1225,8 @@ Monitoring port
   gets no further beats, so a master that is not reset with the core must drop it.
 - Block records: the boundary queues the closed block's record (number, first orbit, orbit count). A
   beat at 0x020000 returns [31:0] number and [63:32] first orbit of the oldest record, and a beat at
-  0x020008 returns [31:0] orbit count and removes the record. An empty queue reads zero, with bit 63
+  0x020008 returns [31:0] orbit count and [32] raised (an item of the block was raised by the
+  hot-item rule), and removes the record. An empty queue reads zero, with bit 63
   set in the beat at 0x020008. A beat at 0x020008 that follows a beat at 0x020000 in the same burst
   always belongs to the record that beat returned, or reads empty if that beat found the queue
   empty. So a burst of two beats at 0x020000 reads and removes one record. The queue holds 16
