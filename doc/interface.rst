@@ -314,8 +314,8 @@ for the TBP. Each item has a 16-bit count. Windows follow each other back to bac
 window when it is the first event of an orbit whose ``ORBIT_NUMBER`` modulo 2^m is 0, with G and m
 the active settings of the event's block. The event that starts a window sets the count to the
 event's source, and every other event adds its source to the count, which stops at 65,535. A window
-ends with the last event before the next event that starts a window, so it holds 2^m orbits, some
-of them cut short by a re-lock. The first window starts at the crossing lock.
+ends with the last event before the next event that starts a window, so it holds 2^m orbits, some of
+them cut short by a re-lock. The first window starts at the crossing lock.
 
 *Judgment.* When a window ends, item i is a candidate when ``HOT_THRESH[i]`` is not 0 and the count
 after the window's last event is at least ``HOT_THRESH[i]``, so a threshold of 65,535 can trip. The
@@ -325,33 +325,37 @@ window that ends at a crossing numbered ORBIT - 1 is judged inside it. A window 
 a re-lock, is dropped anyway (see *Commit*).
 
 *Commit.* The candidates of a window are committed one orbit later. Let F be the orbit that follows
-the window and c the event crossing of the first event after F. In phase 0 of local crossing c + 2
-the flag ``HOT_FLAG[i]`` of every candidate i is set, all at once. A window commits nothing when an
-orbit error (early orbit, missing orbit or re-lock, each an error of the event of its crossing)
-occurred for any event of the window or of F. This is the same as the orbit-error busy holding for
-one of those events. So a window whose crossings may have been misnumbered around a re-lock, an
-early or a missing orbit pulse never sets a flag.
+the window and c the event crossing of the first event after F. The flag ``HOT_FLAG[i]`` of every
+candidate i is set all at once, so that the flags hold the committed values from phase 0 of local
+crossing c + 2 on (the commit cycle). A window commits nothing when an orbit error (early orbit,
+missing orbit or re-lock, each an error of the event of its crossing) occurred for any event of the
+window or of F. A re-lock is an error of the first event of the orbit that it starts, so a re-lock
+that ends F is not an error of F. This is the same as the orbit-error busy holding for one of those
+events. So a window whose crossings may have been misnumbered around a re-lock, an early or a
+missing orbit pulse never sets a flag.
 
-*Flags.* ``HOT_FLAG`` is sticky. Software clears a flag by writing 1 to it. When a write of 1 takes
-effect in the cycle of a commit, the flag is set after that cycle if its item is a candidate, and
-cleared otherwise: the commit wins. ``HOT_FLAG`` and ``HOT_MASK`` are served at any time, also in
-the hold window. ``STATUS.hot_item`` is set in the cycle after a commit that sets a flag that read 0
-before the commit, and drives ``irq`` through ``IRQ_MASK`` like every status bit.
+*Flags.* ``HOT_FLAG`` is sticky. Software clears a flag by writing 1 to it, and the flag reads 0
+from the cycle in which ``BVALID`` first rises for that write. When that cycle is the commit cycle,
+the commit wins: the flag holds 1 from then on if its item is a candidate, and 0 otherwise.
+``HOT_FLAG`` and ``HOT_MASK`` are served at any time, also in the hold window. ``STATUS.hot_item``
+reads 1 from the cycle after the commit cycle when the commit set a flag that read 0 before it, and
+drives ``irq`` through ``IRQ_MASK`` like every status bit.
 
 *Mask.* At the boundary decision (phase 0 of local crossing ORBIT - 3) the sequencer latches the
-mask of raised items of the next block: the flags as the decision sees them, ANDed with
-``HOT_CTRL.enable``. A write of 1 to clear that takes effect in the decision cycle is not seen by
-it, as for any write. The mask applies to every event of the new block, from its first event, and
-holds for the whole block. A flag set or cleared in the middle of a block changes the mask only at
-the next boundary. While the enable is 0 the flags are still counted, judged and committed, and the
-mask is empty.
+mask of raised items of the next block: the flags held in the decision cycle, ANDed with the active
+``HOT_CTRL.enable`` of the current block. HOT_FLAG writes are not answered with ``BVALID`` in the
+decision cycle or the cycle after it, so a clear lands either before the decision or after it. The
+mask applies to every event of the new block, from its first event, and holds for the whole block. A
+flag set or cleared in the middle of a block changes the mask only at the next boundary. While the
+enable is 0 the flags are still counted, judged and committed, and the mask is empty.
 
 *New menu.* When a decision latches any of TERM_SELECT, TERM_TABLE, ITEM, PRESCALE or BUNCH_GROUP,
-the mask of the new block is empty. In phase 0 of local crossing c0 + 2, where c0 is the first event
-of the new block, every flag and every candidate is cleared, so a window that ended before c0 and
-has not committed yet commits nothing (a commit due in that cycle is dropped). A window that holds
-events of both blocks is not judged. A window that starts at c0 is judged as usual. An index that
-names another item after the swap therefore never inherits the old item's raise or counts.
+the mask of the new block is empty. Every flag and every candidate is cleared so that they read 0
+from phase 0 of local crossing c0 + 2 on, where c0 is the first event of the new block, so a window
+that ended before c0 and has not committed yet commits nothing (a commit due in that cycle is
+dropped). A window that holds events of both blocks is not judged. A window that starts at c0 is
+judged as usual. An index that names another item after the swap therefore never inherits the old
+item's raise or counts.
 
 *Raise.* For an item whose mask bit is set, the prescaler uses Q' and C' in place of Q and C:
 
@@ -366,14 +370,14 @@ boundary is set to zero on the first event of the new block, before that event's
 A PRESCALE swap sets every accumulator to zero as before. ``ITEM_CUT`` keeps showing the cut of the
 shadow prescale.
 
-*Readback.* ``HOT_MASK`` reads the mask of the current block. It changes in phase 0 of local
-crossing c0 + 2 of the first event c0 of a block, together with the flag clear of a new menu. Each
-block's mask stays with its counter set: the mask of the closed block is read through the
-monitoring port with the closed set, and the block record says whether any item of the block was
-raised.
+*Readback.* ``HOT_MASK`` reads the mask of the current block. It holds the new block's mask from
+phase 0 of local crossing c0 + 2 on, where c0 is the first event of the block, like the flag clear
+of a new menu. A read returns the value held in the cycle before ``RVALID`` first rises. Each
+block's mask stays with its counter set: the mask of the closed block is read through the monitoring
+port with the closed set, and the block record says whether any item of the block was raised.
 
-*Reset.* A core reset clears the counts, candidates, flags and both masks, every window, both
-copies of ``HOT_CTRL`` and the whole ``HOT_THRESH`` table. Windows restart at the next crossing lock.
+*Reset.* A core reset clears the counts, candidates, flags and both masks, every window, both copies
+of ``HOT_CTRL`` and the whole ``HOT_THRESH`` table. Windows restart at the next crossing lock.
 
 Veto, L1A and trigger type
 --------------------------
