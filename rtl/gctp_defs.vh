@@ -61,6 +61,19 @@ localparam integer GCTP_VETO_ECR_GUARD = 4;
 localparam integer GCTP_VETO_ONDEMAND = 5;
 localparam integer GCTP_VETO_ORBIT = 6;
 
+// HOT-ITEM RULE
+localparam integer GCTP_HOT_COUNT_W = 16;
+localparam integer GCTP_HOT_SHIFT_W = 4;
+localparam integer GCTP_HOT_WINDOW_W = 4;
+localparam integer GCTP_HOT_GROUP_W = 4;
+localparam integer GCTP_HOT_ENABLE = 0;  // HOT_CTRL fields
+localparam integer GCTP_HOT_GROUP_LO = 4;
+localparam integer GCTP_HOT_SHIFT_LO = 8;
+localparam integer GCTP_HOT_WINDOW_LO = 12;
+localparam integer GCTP_HOT_CTRL_BITS = 16;
+localparam integer GCTP_HOT_COMMIT_XING = 2;  // flags change in phase 0 of crossing c + 2
+localparam [6:0] GCTP_MENU_GROUPS = 7'b0111110;  // LB_ARM groups that clear the rule
+
 // TIMING WORD
 localparam integer GCTP_TW_W = 16;
 localparam integer GCTP_TW_L1A = 0;
@@ -85,7 +98,7 @@ localparam integer GCTP_GRP_BUNCH_GROUP = 5;
 localparam integer GCTP_GRP_HISTOGRAM = 6;
 
 // STATUS BITS
-localparam integer GCTP_STATUS_W = 10;
+localparam integer GCTP_STATUS_W = 11;
 localparam integer GCTP_ST_PHASE_ERROR = 0;
 localparam integer GCTP_ST_EARLY_ORBIT = 1;
 localparam integer GCTP_ST_MISSING_ORBIT = 2;
@@ -96,15 +109,17 @@ localparam integer GCTP_ST_BOUNDARY_WAITING = 6;
 localparam integer GCTP_ST_READOUT_OVERFLOW = 7;
 localparam integer GCTP_ST_FREQ_DONE = 8;
 localparam integer GCTP_ST_CLOSED_READY = 9;
+localparam integer GCTP_ST_HOT_ITEM = 10;
 
 // HOST BUS
 localparam integer GCTP_AXIL_ADDR_W = 20;
 localparam integer GCTP_HOST_ADDR_W = 18;  // word address, byte address bits 19:2
-localparam integer GCTP_HOST_UNITS = 4;
+localparam integer GCTP_HOST_UNITS = 5;
 localparam integer GCTP_HOST_MATRIX = 0;
 localparam integer GCTP_HOST_BGRP = 1;
 localparam integer GCTP_HOST_VETO = 2;
 localparam integer GCTP_HOST_PRESCALE = 3;
+localparam integer GCTP_HOST_HOT = 4;
 localparam integer GCTP_AXI_ADDR_W = 24;
 localparam integer GCTP_AXI_DATA_W = 64;
 localparam integer GCTP_AXI_ID_W = 4;
@@ -178,6 +193,9 @@ localparam [19:0] GCTP_REG_SA_UP_ERRORS = 20'h00C10;
 localparam [19:0] GCTP_REG_SA_UP_DROPPED = 20'h00C14;
 localparam [19:0] GCTP_REG_SA_PATTERN_CTRL = 20'h00C20;
 localparam [19:0] GCTP_REG_SA_PATTERN_RANGE = 20'h00C24;
+localparam [19:0] GCTP_REG_HOT_CTRL = 20'h00D00;
+localparam [19:0] GCTP_REG_HOT_FLAG = 20'h00D80;  // + 0x4 per 32 items, hot-item unit
+localparam [19:0] GCTP_REG_HOT_MASK = 20'h00E00;  // + 0x4 per 32 items, hot-item unit
 
 // TABLE REGIONS (byte addresses)
 localparam [19:0] GCTP_TAB_TERM_SELECT = 20'h10000;
@@ -189,6 +207,7 @@ localparam [19:0] GCTP_TAB_ITEM_OUTPUT = 20'h33000;
 localparam [19:0] GCTP_TAB_ITEM_PRESCALE = 20'h34000;
 localparam [19:0] GCTP_TAB_ITEM_PSMODE = 20'h35000;
 localparam [19:0] GCTP_TAB_ITEM_CUT = 20'h36000;
+localparam [19:0] GCTP_TAB_HOT_THRESH = 20'h37000;
 localparam [19:0] GCTP_TAB_BUNCH_GROUP = 20'h40000;
 localparam [19:0] GCTP_TAB_PATTERN = 20'h50000;
 

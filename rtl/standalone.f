@@ -11,6 +11,8 @@ rtl/core/gctp_counters_set.v
 rtl/core/gctp_generators.v
 rtl/core/gctp_histogram.v
 rtl/core/gctp_histogram_channel.v
+rtl/core/gctp_hot_items.v
+rtl/core/gctp_hot_items_lane.v
 rtl/core/gctp_matrix.v
 rtl/core/gctp_matrix_item_lane.v
 rtl/core/gctp_matrix_table.v
@@ -32,8 +34,11 @@ rtl/core/gctp_readout_slots.v
 rtl/core/gctp_readout_stage.v
 rtl/core/gctp_regs.v
 rtl/core/gctp_regs_axil.v
+rtl/core/gctp_regs_decode.v
 rtl/core/gctp_regs_file.v
+rtl/core/gctp_regs_periphery.v
 rtl/core/gctp_regs_shadow.v
+rtl/core/gctp_regs_timing.v
 rtl/core/gctp_slave_if.v
 rtl/core/gctp_timing.v
 rtl/core/gctp_timing_ecr.v

@@ -19,7 +19,8 @@ module gctp_prescaler_chk #(
     input wire [2:0] tap_slot,
     input wire [ITEMS/8-1:0] tap_bits,
     input wire tap_blk_first,
-    input wire bank_reg
+    input wire bank_reg,
+    input wire [3:0] shift_reg
 );
 
   localparam integer LANES = ITEMS / 8;
@@ -97,6 +98,15 @@ module gctp_prescaler_chk #(
       tbp_valid && tbp_slot == 3'd0 && tbp_blk_first && blk_swap[GRP_PRESCALE]
   ));
 
+  // The raise shift takes the new value only with the bank flip of a PRESCALE swap.
+  a_shift_on_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_seen_reg && age_reg != 4'd0 &&
+      shift_reg != $past(
+      shift_reg
+  ) |-> $past(
+      tbp_valid && tbp_slot == 3'd0 && tbp_blk_first && blk_swap[GRP_PRESCALE]
+  ));
+
 endmodule
 
 bind gctp_prescaler gctp_prescaler_chk #(
@@ -119,5 +129,6 @@ bind gctp_prescaler gctp_prescaler_chk #(
     .tap_slot(tap_slot),
     .tap_bits(tap_bits),
     .tap_blk_first(tap_blk_first),
-    .bank_reg(bank_reg)
+    .bank_reg(bank_reg),
+    .shift_reg(shift_reg)
 );

@@ -31,11 +31,11 @@ module gctp_regs_chk #(
     input wire host_hold,
     input wire [3:0] phase,
     input wire st_phase_locked,
-    input wire [3:0] host_valid,
+    input wire [4:0] host_valid,
     input wire host_write,
     input wire [17:0] host_addr,
     input wire [31:0] host_wdata,
-    input wire [3:0] host_ack,
+    input wire [4:0] host_ack,
 
     // COMMANDS AND SHADOWS
     input wire cmd_bcr_request,
@@ -69,10 +69,14 @@ module gctp_regs_chk #(
     input wire [1:0] cfg_ro_window,
     input wire [3:0] cfg_ro_enable,
     input wire [48*32-1:0] cfg_hist_sel,
+    input wire cfg_hot_enable,
+    input wire [3:0] cfg_hot_group,
+    input wire [3:0] cfg_hot_shift,
+    input wire [3:0] cfg_hot_window,
 
     // INTERNAL STATE
-    input wire [9:0] status,
-    input wire [9:0] irq_mask
+    input wire [10:0] status,
+    input wire [10:0] irq_mask
 );
 
   // OPEN ACCESSES
@@ -213,21 +217,24 @@ module gctp_regs_chk #(
 
   a_host_low_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |(host_valid & host_ack) |=> host_valid == 4'd0);
+      |(host_valid & host_ack) |=> host_valid == 5'd0);
 
   a_host_ack_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (host_ack & ~host_valid) == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (host_ack & ~host_valid) == 5'd0);
 
   // host_hold is looked at one cycle before a held access starts or takes effect. A PS_SEED read
-  // is a register read and is not held.
+  // is a register read and is not held, and neither are HOT_FLAG and HOT_MASK accesses.
   localparam [10:0] SEED_REGION = 11'h003;  // PS_SEED, byte addresses 0x00600 to 0x007FF
+  localparam [12:0] HOT_FLAG_REGION = 13'h001B;  // byte addresses 0x00D80 to 0x00DFF
+  localparam [12:0] HOT_MASK_REGION = 13'h001C;  // byte addresses 0x00E00 to 0x00E7F
 
   wire seed_read = !host_write && host_addr[17:7] == SEED_REGION;
+  wire hot_register = host_addr[17:5] == HOT_FLAG_REGION || host_addr[17:5] == HOT_MASK_REGION;
 
   a_host_start_outside_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       |host_valid
-  ) && !seed_read |-> !$past(
+  ) && !seed_read && !hot_register |-> !$past(
       host_hold
   ));
 
@@ -287,9 +294,11 @@ module gctp_regs_chk #(
     cfg_port_partition
   };
 
+  wire [1+4+4+4-1:0] hot_shadow = {cfg_hot_enable, cfg_hot_group, cfg_hot_shift, cfg_hot_window};
+
   a_shadows_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {align_shadow, gen_shadow, part_shadow, periphery_shadow, cfg_hist_sel}
+      {align_shadow, gen_shadow, part_shadow, periphery_shadow, cfg_hist_sel, hot_shadow}
   ));
 
   // Reset values arrive in the first cycle after a reset and are not writes.
@@ -297,7 +306,7 @@ module gctp_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) && !$stable(
-      {align_shadow, gen_shadow, part_shadow, periphery_shadow, cfg_hist_sel}
+      {align_shadow, gen_shadow, part_shadow, periphery_shadow, cfg_hist_sel, hot_shadow}
   ) |-> $rose(
       s_axil_bvalid
   ) && !$past(
@@ -392,6 +401,10 @@ bind gctp_regs gctp_regs_chk #(
     .cfg_ro_window(cfg_ro_window),
     .cfg_ro_enable(cfg_ro_enable),
     .cfg_hist_sel(cfg_hist_sel),
+    .cfg_hot_enable(cfg_hot_enable),
+    .cfg_hot_group(cfg_hot_group),
+    .cfg_hot_shift(cfg_hot_shift),
+    .cfg_hot_window(cfg_hot_window),
     .status(u_file.status_reg),
     .irq_mask(u_file.irq_mask_reg)
 );

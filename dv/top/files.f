@@ -8,9 +8,12 @@ dv/checkers/gctp_bunch_group_chk.sv
 dv/checkers/gctp_cal_arbiter_chk.sv
 dv/checkers/gctp_core_chk.sv
 dv/checkers/gctp_formal_props_chk.sv
+dv/checkers/gctp_hot_props_chk.sv
 dv/checkers/gctp_counters_chk.sv
 dv/checkers/gctp_generators_chk.sv
 dv/checkers/gctp_histogram_chk.sv
+dv/checkers/gctp_hot_items_chk.sv
+dv/checkers/gctp_hot_items_lane_chk.sv
 dv/checkers/gctp_matrix_chk.sv
 dv/checkers/gctp_mon_axi_chk.sv
 dv/checkers/gctp_monitor_chk.sv

@@ -39,7 +39,10 @@ module gctp_bunch_group #(
     output wire tbp_blk_first,
 
     // GROUP BITS OF EVENT c+1 IN LOCAL CROSSING c
-    output wire [15:0] bg_bits_next
+    output wire [15:0] bg_bits_next,
+
+    // GROUP BITS OF THE EVENT OF THE ITEM BEAT
+    output wire [15:0] item_bg_bits
 );
 
   // Shared definitions, most of them unused here
@@ -287,6 +290,7 @@ module gctp_bunch_group #(
   assign tbp_bits = tbp_bits_reg;
   assign tbp_blk_first = tbp_blk_first_reg;
   assign bg_bits_next = bg_next_reg;
+  assign item_bg_bits = bg_event;
   assign host_ack = host_ack_reg;
   assign host_err = host_err_reg;
   assign host_rdata = host_rdata_reg;

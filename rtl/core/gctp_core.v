@@ -119,13 +119,13 @@ module gctp_core #(
   wire dec_orbit_busy;
 
   // HOST BUS
-  wire [3:0] host_valid;
+  wire [GCTP_HOST_UNITS-1:0] host_valid;
   wire host_write;
   wire [17:0] host_addr;
   wire [31:0] host_wdata;
-  wire [3:0] host_ack;
-  wire [3:0] host_err;
-  wire [4*32-1:0] host_rdata;
+  wire [GCTP_HOST_UNITS-1:0] host_ack;
+  wire [GCTP_HOST_UNITS-1:0] host_err;
+  wire [GCTP_HOST_UNITS*32-1:0] host_rdata;
   wire [1:0] sa_host_valid;
   wire [1:0] sa_host_ack;
   wire [1:0] sa_host_err;
@@ -198,6 +198,16 @@ module gctp_core #(
   wire [64*PARTS-1:0] cfg_bucket_window;
   wire [PARTS-1:0] cfg_ondemand;
 
+  // HOT-ITEM RULE
+  wire cfg_hot_enable;
+  wire [GCTP_HOT_GROUP_W-1:0] cfg_hot_group;
+  wire [GCTP_HOT_SHIFT_W-1:0] cfg_hot_shift;
+  wire [GCTP_HOT_WINDOW_W-1:0] cfg_hot_window;
+  wire ev_hot_item;
+  wire [ITEMS-1:0] hot_mask_next;
+  wire [ITEMS-1:0] hot_mask_closed;
+  wire st_lb_closed_raised;
+
   // PERIPHERY CONFIGURATION
   wire [3:0] cfg_cal_group;
   wire cfg_cal_enable;
@@ -230,6 +240,7 @@ module gctp_core #(
   wire [LANES-1:0] tap_bits;
   wire tap_blk_first;
   wire [15:0] bg_bits_next;
+  wire [15:0] item_bg_bits;
   wire [PARTS-1:0] res_l1a;
   wire [8*PARTS-1:0] res_ttype;
   wire [PARTS-1:0] res_tap_or;
@@ -406,6 +417,11 @@ module gctp_core #(
       .cfg_bucket_limit(cfg_bucket_limit),
       .cfg_bucket_window(cfg_bucket_window),
       .cfg_ondemand(cfg_ondemand),
+      .cfg_hot_enable(cfg_hot_enable),
+      .cfg_hot_group(cfg_hot_group),
+      .cfg_hot_shift(cfg_hot_shift),
+      .cfg_hot_window(cfg_hot_window),
+      .ev_hot_item(ev_hot_item),
       .cfg_cal_group(cfg_cal_group),
       .cfg_cal_enable(cfg_cal_enable),
       .cfg_cal_modulus(cfg_cal_modulus),
@@ -631,7 +647,45 @@ module gctp_core #(
       .tbp_slot(tbp_slot),
       .tbp_bits(tbp_bits),
       .tbp_blk_first(tbp_blk_first),
-      .bg_bits_next(bg_bits_next)
+      .bg_bits_next(bg_bits_next),
+      .item_bg_bits(item_bg_bits)
+  );
+
+  // HOT-ITEM RULE
+  gctp_hot_items #(
+      .ITEMS(ITEMS),
+      .ORBIT(ORBIT)
+  ) u_hot_items (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_valid(xing_valid),
+      .xing_bcid(xing_bcid),
+      .orbit_number(orbit_number),
+      .blk_first(blk_first),
+      .blk_decided(blk_decided),
+      .blk_swap(blk_swap),
+      .dec_orbit_busy(dec_orbit_busy),
+      .cfg_hot_enable(cfg_hot_enable),
+      .cfg_hot_group(cfg_hot_group),
+      .cfg_hot_window(cfg_hot_window),
+      .host_valid(host_valid[GCTP_HOST_HOT]),
+      .host_write(host_write),
+      .host_addr(host_addr),
+      .host_wdata(host_wdata),
+      .host_ack(host_ack[GCTP_HOST_HOT]),
+      .host_err(host_err[GCTP_HOST_HOT]),
+      .host_rdata(host_rdata[32*GCTP_HOST_HOT+:32]),
+      .item_valid(item_valid),
+      .item_slot(item_slot),
+      .item_bits(item_bits),
+      .item_blk_first(item_blk_first),
+      .item_bg_bits(item_bg_bits),
+      .hot_mask_next(hot_mask_next),
+      .hot_mask_closed(hot_mask_closed),
+      .st_lb_closed_raised(st_lb_closed_raised),
+      .ev_hot_item(ev_hot_item)
   );
 
   // PRESCALER
@@ -643,6 +697,8 @@ module gctp_core #(
       .phase(phase),
       .phase_locked(phase_locked),
       .blk_swap(blk_swap),
+      .hot_mask_next(hot_mask_next),
+      .cfg_hot_shift(cfg_hot_shift),
       .host_valid(host_valid[GCTP_HOST_PRESCALE]),
       .host_write(host_write),
       .host_addr(host_addr),
@@ -856,6 +912,7 @@ module gctp_core #(
 
   // MONITORING PORT
   gctp_mon_axi #(
+      .ITEMS(ITEMS),
       .ORBIT(ORBIT)
   ) u_mon_axi (
       .clk(clk),
@@ -904,7 +961,9 @@ module gctp_core #(
       .st_lb_closed_number(st_lb_closed_number),
       .st_lb_closed_first_orbit(st_lb_closed_first_orbit),
       .st_lb_closed_orbits(st_lb_closed_orbits),
-      .st_mon_status(st_mon_status)
+      .st_lb_closed_raised(st_lb_closed_raised),
+      .st_mon_status(st_mon_status),
+      .hot_mask_closed(hot_mask_closed)
   );
 
   // STAND-ALONE BUILD

@@ -1,5 +1,6 @@
 // AXI4 monitoring port for the counter sets, the closed histogram set and the block records.
 module gctp_mon_axi #(
+    parameter integer ITEMS = 1024,
     parameter integer ORBIT = 3564
 ) (
     input wire clk,
@@ -64,7 +65,11 @@ module gctp_mon_axi #(
     input wire [31:0] st_lb_closed_number,
     input wire [31:0] st_lb_closed_first_orbit,
     input wire [31:0] st_lb_closed_orbits,
-    output wire [31:0] st_mon_status
+    input wire st_lb_closed_raised,
+    output wire [31:0] st_mon_status,
+
+    // HOT-ITEM RULE
+    input wire [ITEMS-1:0] hot_mask_closed
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -78,6 +83,9 @@ module gctp_mon_axi #(
   localparam [9:0] GROUP_LAST = 10'd891;
   localparam [WORD_W-1:0] RECORD_BEAT0 = 21'h04000;
   localparam [WORD_W-1:0] RECORD_BEAT1 = 21'h04001;
+  localparam [WORD_W-5:0] MASK_BASE = 17'h00600;  // 16 beats from 0x030000
+  localparam integer MASK_BEATS = (ITEMS + 63) / 64;
+  localparam integer MASK_W = 64 * MASK_BEATS;
   localparam [WORD_W-1:0] HIST_BASE = 21'h20000;
   localparam [WORD_W-1:0] PACKED_BASE = 21'h40000;
   localparam [3:0] HIST_REGION = 4'd1;
@@ -153,6 +161,7 @@ module gctp_mon_axi #(
   wire [31:0] record_number;
   wire [31:0] record_first_orbit;
   wire [31:0] record_orbits;
+  wire record_raised;
   wire record_pop;
   wire [4:0] records_queued;
   wire record_lost;
@@ -164,10 +173,12 @@ module gctp_mon_axi #(
       .st_lb_closed_number(st_lb_closed_number),
       .st_lb_closed_first_orbit(st_lb_closed_first_orbit),
       .st_lb_closed_orbits(st_lb_closed_orbits),
+      .st_lb_closed_raised(st_lb_closed_raised),
       .head_valid(record_valid),
       .head_number(record_number),
       .head_first_orbit(record_first_orbit),
       .head_orbits(record_orbits),
+      .head_raised(record_raised),
       .pop(record_pop),
       .queued(records_queued),
       .record_lost(record_lost)
@@ -254,6 +265,8 @@ module gctp_mon_axi #(
   wire [1:0] group_lane = counter_index[1:0];
   wire record_beat0 = word_reg == RECORD_BEAT0;
   wire record_beat1 = word_reg == RECORD_BEAT1;
+  wire mask_region = word_reg[WORD_W-1:4] == MASK_BASE;
+  wire mask_mapped = {28'd0, word_reg[3:0]} < MASK_BEATS;
   wire hist_view = (region == HIST_REGION) || packed_region;
   wire bin_mapped = bin_reg < BINS;
   wire [11:0] bin = bin_reg[11:0];
@@ -263,7 +276,8 @@ module gctp_mon_axi #(
   wire setup_done = setup_reg == 2'd0;
   wire need_bin = !bad_reg && hist_view && bin_mapped && closed_ready;
   wire need_record = !bad_reg && (record_beat0 || record_beat1);
-  wire beat_error = !need_counter && !need_bin && !need_record;
+  wire need_mask = !bad_reg && mask_region && mask_mapped && closed_ready;
+  wire beat_error = !need_counter && !need_bin && !need_record && !need_mask;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -547,6 +561,29 @@ module gctp_mon_axi #(
     end
   end
 
+  // RAISED MASK BEATS
+  wire [MASK_W-1:0] mask_padded;
+
+  generate
+    if (MASK_W > ITEMS) begin : g_mask_pad
+      assign mask_padded = {{(MASK_W - ITEMS) {1'b0}}, hot_mask_closed};
+    end else begin : g_mask_full
+      assign mask_padded = hot_mask_closed;
+    end
+  endgenerate
+
+  reg [63:0] mask_beat;
+  integer mask_index;
+
+  always @(*) begin
+    mask_beat = 64'd0;
+    for (mask_index = 0; mask_index < MASK_BEATS; mask_index = mask_index + 1) begin
+      if (word_reg[3:0] == mask_index[3:0]) begin
+        mask_beat = mask_padded[64*mask_index+:64];
+      end
+    end
+  end
+
   // BEAT FORMATION
   reg [63:0] beat_data;
   wire record_pop_ok = record_valid && !empty_seen_reg;
@@ -560,12 +597,15 @@ module gctp_mon_axi #(
     end else if (need_record && record_beat0) begin
       beat_data = record_valid ? {record_first_orbit, record_number} : 64'd0;
     end else if (need_record) begin
-      beat_data = record_pop_ok ? {32'd0, record_orbits} : {1'b1, 63'd0};
+      beat_data = record_pop_ok ? {31'd0, record_raised, record_orbits} : {1'b1, 63'd0};
+    end else if (need_mask) begin
+      beat_data = mask_beat;
     end
   end
 
   wire beat_ready = (hist_view && !setup_done) ? 1'b0 :
-      beat_error || need_record || (need_counter && group_found) || (need_bin && bin_found);
+      beat_error || need_record || need_mask || (need_counter && group_found) ||
+      (need_bin && bin_found);
   assign beat_push  = walk_reg && beat_ready && queue_space;
   assign record_pop = beat_push && need_record && record_beat1 && record_pop_ok;
 

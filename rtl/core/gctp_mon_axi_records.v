@@ -8,12 +8,14 @@ module gctp_mon_axi_records (
     input wire [31:0] st_lb_closed_number,
     input wire [31:0] st_lb_closed_first_orbit,
     input wire [31:0] st_lb_closed_orbits,
+    input wire st_lb_closed_raised,
 
     // OLDEST RECORD
     output wire head_valid,
     output wire [31:0] head_number,
     output wire [31:0] head_first_orbit,
     output wire [31:0] head_orbits,
+    output wire head_raised,
     input wire pop,
 
     // STATUS
@@ -23,7 +25,7 @@ module gctp_mon_axi_records (
 
   localparam integer DEPTH = 16;
   localparam integer PTR_W = 4;
-  localparam integer RECORD_W = 96;
+  localparam integer RECORD_W = 97;
   localparam [PTR_W:0] FULL = DEPTH[PTR_W:0];
 
   reg [RECORD_W-1:0] records_reg[0:DEPTH-1];
@@ -40,7 +42,9 @@ module gctp_mon_axi_records (
 
   always @(posedge clk) begin
     if (push) begin
-      records_reg[tail_reg] <= {st_lb_closed_orbits, st_lb_closed_first_orbit, st_lb_closed_number};
+      records_reg[tail_reg] <= {
+        st_lb_closed_raised, st_lb_closed_orbits, st_lb_closed_first_orbit, st_lb_closed_number
+      };
     end
   end
 
@@ -74,6 +78,7 @@ module gctp_mon_axi_records (
   assign head_number = head_record[31:0];
   assign head_first_orbit = head_record[63:32];
   assign head_orbits = head_record[95:64];
+  assign head_raised = head_record[96];
   assign queued = count_reg;
   assign record_lost = lost_reg;
 

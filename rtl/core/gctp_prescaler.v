@@ -13,6 +13,10 @@ module gctp_prescaler #(
     input wire [6:0] blk_swap,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // HOT-ITEM RULE
+    input wire [ITEMS-1:0] hot_mask_next,
+    input wire [3:0] cfg_hot_shift,
+
     // HOST TABLE ACCESS
     input wire host_valid,
     input wire host_write,
@@ -44,6 +48,7 @@ module gctp_prescaler #(
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer INDEX_W = 10;
   localparam integer SEED_INDEX_W = 7;
+  localparam [GCTP_HOT_SHIFT_W-1:0] SHIFT_MIN = 1;  // a shift of 0 acts as 1
 
   // HOST ADDRESS FIELDS (WORD ADDRESS)
   localparam [7:0] REGION_PRESCALE = GCTP_TAB_ITEM_PRESCALE[19:12];
@@ -72,6 +77,7 @@ module gctp_prescaler #(
   reg beat_clear_reg;
   reg event_swap_reg;  // the event in the input stage starts a PRESCALE block
   reg bank_reg;
+  reg [GCTP_HOT_SHIFT_W-1:0] shift_reg;  // active raise shift, 1 to 15
   wire swap_start;
   wire beat_clear;
 
@@ -88,6 +94,7 @@ module gctp_prescaler #(
       beat_clear_reg <= 1'b0;
       event_swap_reg <= 1'b0;
       bank_reg <= 1'b0;
+      shift_reg <= SHIFT_MIN;
     end else begin
       beat_valid_reg <= tbp_valid;
       beat_slot_reg  <= tbp_slot;
@@ -101,7 +108,8 @@ module gctp_prescaler #(
       // The flip lands with the slot-0 beat in the input stage, so the read stage uses the new
       // bank from that beat on.
       if (swap_start) begin
-        bank_reg <= !bank_reg;
+        bank_reg  <= !bank_reg;
+        shift_reg <= (cfg_hot_shift == {GCTP_HOT_SHIFT_W{1'b0}}) ? SHIFT_MIN : cfg_hot_shift;
       end
     end
   end
@@ -294,17 +302,29 @@ module gctp_prescaler #(
   wire [LANES-1:0] tap_lanes;
 
   genvar lane;
+  genvar slot;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire host_hit;
+      wire [GCTP_SLOTS-1:0] lane_mask_next;
 
       assign host_hit = host_lane == lane;
+
+      // Bit s of the lane is item s * L + l of the mask.
+      for (slot = 0; slot < GCTP_SLOTS; slot = slot + 1) begin : g_mask
+        assign lane_mask_next[slot] = hot_mask_next[slot*LANES+lane];
+      end
 
       gctp_prescaler_lane #(
           .LANE(lane)
       ) u_lane (
           .clk(clk),
           .rst_n(rst_n),
+          .input_valid(tbp_valid),
+          .input_slot(tbp_slot),
+          .input_first(tbp_blk_first),
+          .mask_next(lane_mask_next),
+          .raise_shift(shift_reg),
           .read_valid(beat_valid_reg),
           .read_slot(beat_slot_reg),
           .read_load(beat_load_reg),

@@ -5,6 +5,13 @@ module gctp_prescaler_lane #(
     input wire clk,
     input wire rst_n,
 
+    // INPUT STAGE
+    input wire input_valid,
+    input wire [2:0] input_slot,
+    input wire input_first,
+    input wire [7:0] mask_next,  // raised mask of the next block, one bit per slot
+    input wire [3:0] raise_shift,
+
     // READ STAGE
     input wire read_valid,
     input wire [2:0] read_slot,
@@ -39,6 +46,9 @@ module gctp_prescaler_lane #(
   localparam integer ACCUMULATOR_W = GCTP_PS_W + 1;
   localparam [ACCUMULATOR_W-1:0] ACCUMULATOR_STEP = 33'd256;
   localparam [31:0] STATE_RESET = GCTP_PS_SEED_STEP * (LANE + 1);
+  localparam [GCTP_PS_W-1:0] PRESCALE_ONE = 32'd256;
+  localparam [GCTP_PS_W-1:0] PRESCALE_MAX = 32'hFFFF_FFFF;
+  localparam [GCTP_CUT_W-1:0] CUT_MIN = 25'd1;
 
   localparam [1:0] KIND_PRESCALE = 2'd0;
   localparam [1:0] KIND_MODE = 2'd1;
@@ -111,6 +121,32 @@ module gctp_prescaler_lane #(
     end
   end
 
+  // RAISED MASK, ONE BIT PER SLOT
+  // The mask of a slot is loaded on its beat of the first event of every block. A beat whose
+  // mask bit changes there restarts the accumulator.
+  reg [GCTP_SLOTS-1:0] mask_reg;
+  reg raise_beat_reg;
+  reg restart_beat_reg;
+  wire mask_old;
+  wire mask_new;
+
+  assign mask_old = mask_reg[input_slot];
+  assign mask_new = mask_next[input_slot];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mask_reg <= {GCTP_SLOTS{1'b0}};
+      raise_beat_reg <= 1'b0;
+      restart_beat_reg <= 1'b0;
+    end else begin
+      raise_beat_reg   <= input_valid && (input_first ? mask_new : mask_old);
+      restart_beat_reg <= input_valid && input_first && (mask_new != mask_old);
+      if (input_valid && input_first) begin
+        mask_reg[input_slot] <= mask_new;
+      end
+    end
+  end
+
   // ACCUMULATORS, ONE PER SLOT
   wire [GCTP_SLOTS*ACCUMULATOR_W-1:0] accumulator_flat;
   wire [ACCUMULATOR_W-1:0] accumulator_read;
@@ -127,21 +163,53 @@ module gctp_prescaler_lane #(
   reg [GCTP_RND_W-1:0] random_read_reg;
   reg [ACCUMULATOR_W-1:0] sum_read_reg;
   reg tbp_read_reg;
+  reg restart_read_reg;
   wire [GCTP_PS_W-1:0] prescale_read;
+  wire [GCTP_CUT_W-1:0] cut_read;
+  wire small_read;
+  wire read_restart;
 
   assign prescale_read = prescale_flat[GCTP_PS_W*read_entry+:GCTP_PS_W];
-  assign accumulator_read =
-      read_clear ? {ACCUMULATOR_W{1'b0}} : accumulator_flat[ACCUMULATOR_W*read_slot+:ACCUMULATOR_W];
+  assign cut_read = cut_flat[GCTP_CUT_W*read_entry+:GCTP_CUT_W];
+  assign small_read = prescale_read[GCTP_PS_W-1:GCTP_PS_FRAC_W] == 24'd0;
+  assign read_restart = read_clear || restart_beat_reg;
+  assign accumulator_read = read_restart ?
+      {ACCUMULATOR_W{1'b0}} : accumulator_flat[ACCUMULATOR_W*read_slot+:ACCUMULATOR_W];
+
+  // RAISE
+  // Q below 256 is raised from 256. The product saturates when Q has a bit set in its top k
+  // bits, which Q below 256 never has.
+  wire [GCTP_PS_W-1:0] prescale_base;
+  wire [GCTP_PS_W-1:0] prescale_shifted;
+  wire [GCTP_PS_W-1:0] saturate_bits;
+  wire raise_saturated;
+  wire [GCTP_PS_W-1:0] prescale_raised;
+  wire [GCTP_CUT_W-1:0] cut_raised;
+
+  assign prescale_base = small_read ? PRESCALE_ONE : prescale_read;
+  assign prescale_shifted = prescale_base << raise_shift;
+  assign saturate_bits = ~(PRESCALE_MAX >> raise_shift);
+  assign raise_saturated = (prescale_read & saturate_bits) != {GCTP_PS_W{1'b0}};
+  assign prescale_raised = raise_saturated ? PRESCALE_MAX : prescale_shifted;
+  assign cut_raised = raise_saturated ? CUT_MIN : cut_read >> raise_shift;
 
   always @(posedge clk) begin
-    prescale_read_reg <= prescale_read;
-    cut_read_reg <= cut_flat[GCTP_CUT_W*read_entry+:GCTP_CUT_W];
+    prescale_read_reg <= raise_beat_reg ? prescale_raised : prescale_read;
+    cut_read_reg <= raise_beat_reg ? cut_raised : cut_read;
     mode_read_reg <= mode_flat[read_entry];
     zero_read_reg <= prescale_read == 32'd0;
-    small_read_reg <= prescale_read[GCTP_PS_W-1:GCTP_PS_FRAC_W] == 24'd0;
+    small_read_reg <= small_read && !raise_beat_reg;
     random_read_reg <= state_step[31:32-GCTP_RND_W];
     sum_read_reg <= accumulator_read + ACCUMULATOR_STEP;
     tbp_read_reg <= read_tbp;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_read_reg <= 1'b0;
+    end else begin
+      restart_read_reg <= restart_beat_reg;
+    end
   end
 
   // DECISION
@@ -183,7 +251,7 @@ module gctp_prescaler_lane #(
         end else if (decide_valid && decide_slot == slot) begin
           if (accumulator_update) begin
             accumulator_reg <= accumulator_next;
-          end else if (decide_clear) begin
+          end else if (decide_clear || restart_read_reg) begin
             accumulator_reg <= {ACCUMULATOR_W{1'b0}};
           end
         end

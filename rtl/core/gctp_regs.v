@@ -38,13 +38,13 @@ module gctp_regs #(
     // HOST TABLE ACCESS, ONE VALID BIT PER UNIT
     input wire host_hold,
     input wire [3:0] phase,
-    output wire [3:0] host_valid,
+    output wire [4:0] host_valid,
     output wire host_write,
     output wire [17:0] host_addr,
     output wire [31:0] host_wdata,
-    input wire [3:0] host_ack,
-    input wire [3:0] host_err,
-    input wire [4*32-1:0] host_rdata,
+    input wire [4:0] host_ack,
+    input wire [4:0] host_err,
+    input wire [5*32-1:0] host_rdata,
 
     // STAND-ALONE HOST UNITS, SLAVE INTERFACE AND PATTERN GENERATOR
     output wire [1:0] sa_host_valid,
@@ -125,6 +125,13 @@ module gctp_regs #(
     output wire [64*PARTS-1:0] cfg_bucket_window,
     output wire [PARTS-1:0] cfg_ondemand,
 
+    // HOT-ITEM RULE
+    output wire cfg_hot_enable,
+    output wire [3:0] cfg_hot_group,
+    output wire [3:0] cfg_hot_shift,
+    output wire [3:0] cfg_hot_window,
+    input wire ev_hot_item,
+
     // CALIBRATION, READOUT, MONITORS, HISTOGRAMS
     output wire [3:0] cfg_cal_group,
     output wire cfg_cal_enable,
@@ -172,25 +179,13 @@ module gctp_regs #(
   wire sel_read_only;
   wire sel_held;
   wire sel_seed;
-  wire [1:0] sel_unit;
+  wire sel_free;
+  wire [2:0] sel_unit;
+  wire [5:0] sel_number;
+  wire [5:0] sel_index;
   wire [31:0] register_rdata;
-  wire [5:0] shadow_index;
-  wire select_align_cfg;
-  wire select_align_mask;
-  wire select_rgen_seed;
-  wire select_rgen_thresh;
-  wire select_pgen_period;
-  wire select_pgen_start;
-  wire select_part_ctrl;
-  wire select_busy_mask;
-  wire select_deadtime;
-  wire select_bucket;
-  wire select_port_partition;
-  wire select_cal_ctrl;
-  wire select_cal_turn;
-  wire select_cal_enable;
-  wire select_ro_ctrl;
-  wire select_hist_sel;
+  wire [31:0] timing_rdata;
+  wire [31:0] periphery_rdata;
   wire [31:0] shadow_rdata;
 
   reg [1:0] state_reg;
@@ -243,11 +238,13 @@ module gctp_regs #(
 
   // PS_SEED is a register that the prescaler serves, so only its writes wait out the window. A
   // PS_SEED write answers four cycles after it starts, and it starts in phases 1 to 6 only, because
-  // a lock raises host_hold in phase 1 and the window edge falls in phase 0.
+  // a lock raises host_hold in phase 1 and the window edge falls in phase 0. HOT_FLAG and
+  // HOT_MASK, which the hot-item unit serves, are never held.
   wire seed_read = sel_seed && !access_write;
   wire seed_write = sel_seed && access_write;
   wire seed_phase = !st_phase_locked || ((phase >= PHASE_SEED_FIRST) && (phase <= PHASE_SEED_LAST));
-  wire host_start = executing && sel_host && (!host_hold || seed_read) && (!seed_write || seed_phase);
+  wire host_start = executing && sel_host && (!host_hold || seed_read || sel_free) &&
+      (!seed_write || seed_phase);
   wire host_done = (state_reg == STATE_HOST) && (|(host_valid_reg & host_ack) || sa_done);
   wire commit = register_done && access_write && !register_error;
 
@@ -291,6 +288,11 @@ module gctp_regs #(
   end
 
   // HOST TABLE BUS
+  // A HOT_FLAG write of 1 to clear honours WSTRB, so the hot-item unit gets its register writes
+  // with the disabled byte lanes zeroed. Table writes take the whole word.
+  wire [31:0] access_strobe_bits = {
+    {8{access_wstrb[3]}}, {8{access_wstrb[2]}}, {8{access_wstrb[1]}}, {8{access_wstrb[0]}}
+  };
   reg [31:0] host_word;
   integer u;
 
@@ -304,7 +306,7 @@ module gctp_regs #(
   assign host_valid = host_valid_reg;
   assign host_write = access_write;
   assign host_addr = addr_reg;
-  assign host_wdata = access_wdata;
+  assign host_wdata = sel_free ? (access_wdata & access_strobe_bits) : access_wdata;
 
   assign access_done = register_done || host_done;
   assign access_error = register_done ? register_error : (|(host_valid_reg & host_err) || sa_error);
@@ -359,14 +361,12 @@ module gctp_regs #(
     end
   endgenerate
 
-  // REGISTER FILE
-  gctp_regs_file #(
-      .ITEMS(ITEMS),
+  // ADDRESS DECODE
+  gctp_regs_decode #(
       .PARTS(PARTS),
       .IN_PORTS(IN_PORTS),
-      .TW_PORTS(TW_PORTS),
-      .STANDALONE(STANDALONE)
-  ) u_file (
+      .TW_PORTS(TW_PORTS)
+  ) u_decode (
       .clk(clk),
       .rst_n(rst_n),
       .load(access_start),
@@ -376,30 +376,56 @@ module gctp_regs #(
       .sel_read_only(sel_read_only),
       .sel_held(sel_held),
       .sel_seed(sel_seed),
+      .sel_free(sel_free),
       .sel_unit(sel_unit),
+      .sel_number(sel_number),
+      .sel_index(sel_index)
+  );
+
+  // COMMON REGISTERS AND STATUS
+  gctp_regs_file #(
+      .ITEMS(ITEMS),
+      .PARTS(PARTS),
+      .IN_PORTS(IN_PORTS),
+      .TW_PORTS(TW_PORTS),
+      .STANDALONE(STANDALONE)
+  ) u_file (
+      .clk(clk),
+      .rst_n(rst_n),
       .commit(commit),
+      .number(sel_number),
       .wdata(access_wdata),
       .wstrb(access_wstrb),
+      .timing_rdata(timing_rdata),
+      .periphery_rdata(periphery_rdata),
+      .shadow_rdata(shadow_rdata),
       .rdata(register_rdata),
       .irq(irq),
-      .shadow_index(shadow_index),
-      .select_align_cfg(select_align_cfg),
-      .select_align_mask(select_align_mask),
-      .select_rgen_seed(select_rgen_seed),
-      .select_rgen_thresh(select_rgen_thresh),
-      .select_pgen_period(select_pgen_period),
-      .select_pgen_start(select_pgen_start),
-      .select_part_ctrl(select_part_ctrl),
-      .select_busy_mask(select_busy_mask),
-      .select_deadtime(select_deadtime),
-      .select_bucket(select_bucket),
-      .select_port_partition(select_port_partition),
-      .select_cal_ctrl(select_cal_ctrl),
-      .select_cal_turn(select_cal_turn),
-      .select_cal_enable(select_cal_enable),
-      .select_ro_ctrl(select_ro_ctrl),
-      .select_hist_sel(select_hist_sel),
-      .shadow_rdata(shadow_rdata),
+      .ev_phase_error(ev_phase_error),
+      .ev_early_orbit(ev_early_orbit),
+      .ev_missing_orbit(ev_missing_orbit),
+      .ev_relock(ev_relock),
+      .ev_align_port_error(ev_align_port_error),
+      .ev_block_closed(ev_block_closed),
+      .ev_boundary_waiting(ev_boundary_waiting),
+      .ev_readout_overflow(ev_readout_overflow),
+      .ev_freq_done(ev_freq_done),
+      .ev_closed_ready(ev_closed_ready),
+      .ev_hot_item(ev_hot_item)
+  );
+
+  // TIMING AND SEQUENCER REGISTERS
+  gctp_regs_timing #(
+      .PARTS(PARTS)
+  ) u_timing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(commit),
+      .number(sel_number),
+      .index(sel_index),
+      .wdata(access_wdata[23:0]),
+      .wstrb(access_wstrb[2:0]),
+      .rdata(timing_rdata),
       .cfg_relock_count(cfg_relock_count),
       .cfg_bcr_crossing(cfg_bcr_crossing),
       .cfg_bcr_periodic(cfg_bcr_periodic),
@@ -435,13 +461,23 @@ module gctp_regs #(
       .st_lb_number(st_lb_number),
       .st_lb_closed_number(st_lb_closed_number),
       .st_lb_closed_first_orbit(st_lb_closed_first_orbit),
-      .st_lb_closed_orbits(st_lb_closed_orbits),
-      .ev_phase_error(ev_phase_error),
-      .ev_early_orbit(ev_early_orbit),
-      .ev_missing_orbit(ev_missing_orbit),
-      .ev_relock(ev_relock),
-      .ev_block_closed(ev_block_closed),
-      .ev_boundary_waiting(ev_boundary_waiting),
+      .st_lb_closed_orbits(st_lb_closed_orbits)
+  );
+
+  // ALIGNER, READOUT AND MONITOR REGISTERS
+  gctp_regs_periphery #(
+      .PARTS(PARTS),
+      .IN_PORTS(IN_PORTS),
+      .TW_PORTS(TW_PORTS)
+  ) u_periphery (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(commit),
+      .number(sel_number),
+      .index(sel_index),
+      .wdata(access_wdata[23:0]),
+      .wstrb(access_wstrb[2:0]),
+      .rdata(periphery_rdata),
       .st_align_tag_errors(st_align_tag_errors),
       .st_align_parity_errors(st_align_parity_errors),
       .st_align_missing_words(st_align_missing_words),
@@ -449,12 +485,9 @@ module gctp_regs #(
       .ev_align_port_error(ev_align_port_error),
       .cfg_ondemand(cfg_ondemand),
       .st_ro_status(st_ro_status),
-      .ev_readout_overflow(ev_readout_overflow),
       .cfg_freq_gate(cfg_freq_gate),
       .st_freq_count(st_freq_count),
       .st_freq_valid(st_freq_valid),
-      .ev_freq_done(ev_freq_done),
-      .ev_closed_ready(ev_closed_ready),
       .cfg_busy_mon_k(cfg_busy_mon_k),
       .st_busy_fraction(st_busy_fraction),
       .st_mon_status(st_mon_status)
@@ -469,23 +502,8 @@ module gctp_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .commit(commit),
-      .index(shadow_index),
-      .select_align_cfg(select_align_cfg),
-      .select_align_mask(select_align_mask),
-      .select_rgen_seed(select_rgen_seed),
-      .select_rgen_thresh(select_rgen_thresh),
-      .select_pgen_period(select_pgen_period),
-      .select_pgen_start(select_pgen_start),
-      .select_part_ctrl(select_part_ctrl),
-      .select_busy_mask(select_busy_mask),
-      .select_deadtime(select_deadtime),
-      .select_bucket(select_bucket),
-      .select_port_partition(select_port_partition),
-      .select_cal_ctrl(select_cal_ctrl),
-      .select_cal_turn(select_cal_turn),
-      .select_cal_enable(select_cal_enable),
-      .select_ro_ctrl(select_ro_ctrl),
-      .select_hist_sel(select_hist_sel),
+      .number(sel_number),
+      .index(sel_index),
       .wdata(access_wdata),
       .wstrb(access_wstrb),
       .rdata(shadow_rdata),
@@ -505,6 +523,7 @@ module gctp_regs #(
       .cfg_deadtime(cfg_deadtime),
       .cfg_bucket_limit(cfg_bucket_limit),
       .cfg_bucket_window(cfg_bucket_window),
+      .cfg_port_partition(cfg_port_partition),
       .cfg_cal_group(cfg_cal_group),
       .cfg_cal_enable(cfg_cal_enable),
       .cfg_cal_modulus(cfg_cal_modulus),
@@ -513,7 +532,10 @@ module gctp_regs #(
       .cfg_ro_window(cfg_ro_window),
       .cfg_ro_enable(cfg_ro_enable),
       .cfg_hist_sel(cfg_hist_sel),
-      .cfg_port_partition(cfg_port_partition)
+      .cfg_hot_enable(cfg_hot_enable),
+      .cfg_hot_group(cfg_hot_group),
+      .cfg_hot_shift(cfg_hot_shift),
+      .cfg_hot_window(cfg_hot_window)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Shadow copies of the shadowed registers and HIST_SEL.
+// Shadow copies of the shadowed registers, HIST_SEL and HOT_CTRL.
 module gctp_regs_shadow #(
     parameter integer PARTS = 4,
     parameter integer IN_PORTS = 12,
@@ -9,23 +9,8 @@ module gctp_regs_shadow #(
 
     // ACCESS
     input wire commit,  // write takes effect at this edge
+    input wire [5:0] number,
     input wire [5:0] index,
-    input wire select_align_cfg,
-    input wire select_align_mask,
-    input wire select_rgen_seed,
-    input wire select_rgen_thresh,
-    input wire select_pgen_period,
-    input wire select_pgen_start,
-    input wire select_part_ctrl,
-    input wire select_busy_mask,
-    input wire select_deadtime,
-    input wire select_bucket,
-    input wire select_port_partition,
-    input wire select_cal_ctrl,
-    input wire select_cal_turn,
-    input wire select_cal_enable,
-    input wire select_ro_ctrl,
-    input wire select_hist_sel,
     input wire [31:0] wdata,
     input wire [3:0] wstrb,
     output wire [31:0] rdata,  // zero when nothing is selected
@@ -61,16 +46,42 @@ module gctp_regs_shadow #(
     output wire [TW_PORTS-1:0] cfg_cal_requesters,
     output wire [1:0] cfg_ro_window,
     output wire [3:0] cfg_ro_enable,
-    output wire [48*32-1:0] cfg_hist_sel
+    output wire [48*32-1:0] cfg_hist_sel,
+
+    // HOT-ITEM RULE
+    output wire cfg_hot_enable,
+    output wire [3:0] cfg_hot_group,
+    output wire [3:0] cfg_hot_shift,
+    output wire [3:0] cfg_hot_window
 );
 
   // Shared definitions, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "gctp_defs.vh"
+  `include "gctp_regs_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer HIST_CHANNELS = 48;
   localparam [31:0] HIST_SEL_MASK = 32'h007F_3FF7;
+
+  // SELECTED REGISTER
+  wire select_align_cfg = number == R_ALIGN_CFG;
+  wire select_align_mask = number == R_ALIGN_MASK;
+  wire select_rgen_seed = number == R_RGEN_SEED;
+  wire select_rgen_thresh = number == R_RGEN_THRESH;
+  wire select_pgen_period = number == R_PGEN_PERIOD;
+  wire select_pgen_start = number == R_PGEN_START;
+  wire select_part_ctrl = number == R_PART_CTRL;
+  wire select_busy_mask = number == R_PART_BUSY_MASK;
+  wire select_deadtime = number == R_PART_DEADTIME;
+  wire select_bucket = number == R_PART_BUCKET;
+  wire select_port_partition = number == R_PORT_PARTITION;
+  wire select_cal_ctrl = number == R_CAL_CTRL;
+  wire select_cal_turn = number == R_CAL_TURN;
+  wire select_cal_enable = number == R_CAL_ENABLE;
+  wire select_ro_ctrl = number == R_RO_CTRL;
+  wire select_hist_sel = number == R_HIST_SEL;
+  wire select_hot_ctrl = number == R_HOT_CTRL;
 
   // STORAGE
   reg [6*IN_PORTS-1:0] align_delay_reg;
@@ -98,6 +109,10 @@ module gctp_regs_shadow #(
   reg [1:0] ro_window_reg;
   reg [3:0] ro_enable_reg;
   reg [48*32-1:0] hist_sel_reg;
+  reg hot_enable_reg;
+  reg [GCTP_HOT_GROUP_W-1:0] hot_group_reg;
+  reg [GCTP_HOT_SHIFT_W-1:0] hot_shift_reg;
+  reg [GCTP_HOT_WINDOW_W-1:0] hot_window_reg;
 
   // WRITE DATA
   // Each field takes the enabled byte lanes of the write and keeps its own bits in the others.
@@ -235,6 +250,24 @@ module gctp_regs_shadow #(
     end
   end
 
+  // HOT-ITEM RULE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hot_enable_reg <= 1'b0;
+      hot_group_reg  <= {GCTP_HOT_GROUP_W{1'b0}};
+      hot_shift_reg  <= {GCTP_HOT_SHIFT_W{1'b0}};
+      hot_window_reg <= {GCTP_HOT_WINDOW_W{1'b0}};
+    end else if (commit && select_hot_ctrl) begin
+      hot_enable_reg <= put[GCTP_HOT_ENABLE] | (hot_enable_reg & keep[GCTP_HOT_ENABLE]);
+      hot_group_reg <= put[GCTP_HOT_GROUP_LO+:GCTP_HOT_GROUP_W] |
+          (hot_group_reg & keep[GCTP_HOT_GROUP_LO+:GCTP_HOT_GROUP_W]);
+      hot_shift_reg <= put[GCTP_HOT_SHIFT_LO+:GCTP_HOT_SHIFT_W] |
+          (hot_shift_reg & keep[GCTP_HOT_SHIFT_LO+:GCTP_HOT_SHIFT_W]);
+      hot_window_reg <= put[GCTP_HOT_WINDOW_LO+:GCTP_HOT_WINDOW_W] |
+          (hot_window_reg & keep[GCTP_HOT_WINDOW_LO+:GCTP_HOT_WINDOW_W]);
+    end
+  end
+
   // READ WORDS OF THE INDEXED ENTRY
   reg [31:0] align_cfg_word;
   reg [31:0] align_mask_word;
@@ -331,6 +364,9 @@ module gctp_regs_shadow #(
   wire [31:0] cal_ctrl_word = {23'd0, cal_enable_reg, 4'd0, cal_group_reg};
   wire [31:0] cal_turn_word = {cal_turn_reg, cal_modulus_reg};
   wire [31:0] ro_ctrl_word = {24'd0, ro_enable_reg, 2'd0, ro_window_reg};
+  wire [31:0] hot_ctrl_word = {
+    16'd0, hot_window_reg, hot_shift_reg, hot_group_reg, 3'd0, hot_enable_reg
+  };
 
   assign rdata = ({32{select_align_cfg}} & align_cfg_word) |
       ({32{select_align_mask}} & align_mask_word) |
@@ -347,7 +383,8 @@ module gctp_regs_shadow #(
       ({32{select_cal_turn}} & cal_turn_word) |
       ({32{select_cal_enable}} & cal_enable_word) |
       ({32{select_ro_ctrl}} & ro_ctrl_word) |
-      ({32{select_hist_sel}} & hist_sel_word);
+      ({32{select_hist_sel}} & hist_sel_word) |
+      ({32{select_hot_ctrl}} & hot_ctrl_word);
 
   // OUTPUTS
   assign cfg_align_delay = align_delay_reg;
@@ -375,5 +412,9 @@ module gctp_regs_shadow #(
   assign cfg_ro_window = ro_window_reg;
   assign cfg_ro_enable = ro_enable_reg;
   assign cfg_hist_sel = hist_sel_reg;
+  assign cfg_hot_enable = hot_enable_reg;
+  assign cfg_hot_group = hot_group_reg;
+  assign cfg_hot_shift = hot_shift_reg;
+  assign cfg_hot_window = hot_window_reg;
 
 endmodule

@@ -1,5 +1,5 @@
 [gold]
-read_slang -I gold/rtl gold/rtl/core/gctp_regs_axil.v gold/rtl/core/gctp_regs_file.v gold/rtl/core/gctp_regs_shadow.v gold/rtl/core/gctp_regs.v --top gctp_regs -G ITEMS=16 -G TERMS=8 -G PARTS=2 -G IN_PORTS=2 -G TW_PORTS=2
+read_slang -I gold/rtl gold/rtl/core/gctp_regs_axil.v gold/rtl/core/gctp_regs_decode.v gold/rtl/core/gctp_regs_file.v gold/rtl/core/gctp_regs_timing.v gold/rtl/core/gctp_regs_periphery.v gold/rtl/core/gctp_regs_shadow.v gold/rtl/core/gctp_regs.v --top gctp_regs -G ITEMS=16 -G TERMS=8 -G PARTS=2 -G IN_PORTS=2 -G TW_PORTS=2
 prep -top gctp_regs
 memory_map
 opt_clean
@@ -7,7 +7,7 @@ opt_clean
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]
-read_slang -I gate/rtl gate/rtl/core/gctp_regs_axil.v gate/rtl/core/gctp_regs_file.v gate/rtl/core/gctp_regs_shadow.v gate/rtl/core/gctp_regs.v --top gctp_regs -G ITEMS=16 -G TERMS=8 -G PARTS=2 -G IN_PORTS=2 -G TW_PORTS=2
+read_slang -I gate/rtl gate/rtl/core/gctp_regs_axil.v gate/rtl/core/gctp_regs_decode.v gate/rtl/core/gctp_regs_file.v gate/rtl/core/gctp_regs_timing.v gate/rtl/core/gctp_regs_periphery.v gate/rtl/core/gctp_regs_shadow.v gate/rtl/core/gctp_regs.v --top gctp_regs -G ITEMS=16 -G TERMS=8 -G PARTS=2 -G IN_PORTS=2 -G TW_PORTS=2
 prep -top gctp_regs
 memory_map
 opt_clean
@@ -16,8 +16,8 @@ rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 # Only indexed registers use the index, and their decode always sets it. The index is left
 # unmatched, and the register number is brought into the partitions that read it.
 [match *]
-gold-nomatch u_file.sel_index_reg
-gate-nomatch u_file.sel_index_reg
+gold-nomatch u_decode.sel_index_reg
+gate-nomatch u_decode.sel_index_reg
 
 [collect *]
 join *
@@ -27,7 +27,7 @@ join *
 # register number. Every other partition tries induction first, and reachability where the
 # selected index is read.
 [partition *]
-amend u_file.sel_number_reg
+amend u_decode.sel_number_reg
 name a_hist_sel u_shadow.hist_sel_reg
 name a_read_data u_axil.r_data_reg
 

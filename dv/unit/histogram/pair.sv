@@ -127,6 +127,7 @@ module histogram_pair #(
   );
 
   gctp_mon_axi #(
+      .ITEMS(ITEMS),
       .ORBIT(ORBIT)
   ) u_mon_axi (
       .clk(clk),
@@ -175,7 +176,9 @@ module histogram_pair #(
       .st_lb_closed_number(st_lb_closed_number),
       .st_lb_closed_first_orbit(st_lb_closed_first_orbit),
       .st_lb_closed_orbits(st_lb_closed_orbits),
-      .st_mon_status(st_mon_status)
+      .st_lb_closed_raised(1'b0),
+      .st_mon_status(st_mon_status),
+      .hot_mask_closed({ITEMS{1'b0}})
   );
 
 endmodule

@@ -35,6 +35,7 @@ module tb;
   localparam int W_OPEN = 'h2000;  // word addresses, byte address bits 23:3
   localparam int W_RECORD0 = 'h4000;
   localparam int W_RECORD1 = 'h4001;
+  localparam int W_MASK = 'h6000;  // raised mask, tied to zero in the pair
   localparam int W_HIST = 'h20000;
   localparam int W_PACKED = 'h40000;
   localparam int W_PACKED_END = 'h60000;
@@ -483,6 +484,8 @@ module tb;
         resp = OKAY;
         data = {16'd0, counter_value(open, w - W_OPEN, 1)};
       end
+    end else if (w >= W_MASK && w < W_MASK + (ITEMS + 63) / 64) begin
+      if (closed >= 0) resp = OKAY;
     end else if (w >= W_HIST && w < W_PACKED) begin
       off = w - W_HIST;
       b   = off / 24;

@@ -27,10 +27,13 @@ module regs_bench #(
   localparam int U_BGRP = 1;
   localparam int U_VETO = 2;
   localparam int U_PRESCALE = 3;
+  localparam int U_HOT = 4;
+  localparam int UNITS = 5;
 
   localparam bit [31:0] TW_MASK = (TW_PORTS == 32) ? 32'hFFFF_FFFF : (32'd1 << TW_PORTS) - 1;
   localparam bit [31:0] IN_MASK = (32'd1 << IN_PORTS) - 1;
   localparam int PP_WORDS = (TW_PORTS + 15) / 16;
+  localparam int HOT_WORDS = (ITEMS + 31) / 32;  // HOT_FLAG and HOT_MASK words of the build
 
   typedef struct {
     int kind;
@@ -62,13 +65,13 @@ module regs_bench #(
   wire irq;
 
   reg host_hold;
-  wire [3:0] host_valid;
+  wire [UNITS-1:0] host_valid;
   wire host_write;
   wire [17:0] host_addr;
   wire [31:0] host_wdata;
-  reg [3:0] host_ack;
-  reg [3:0] host_err;
-  reg [4*32-1:0] host_rdata;
+  reg [UNITS-1:0] host_ack;
+  reg [UNITS-1:0] host_err;
+  reg [UNITS*32-1:0] host_rdata;
 
   wire [3:0] cfg_relock_count;
   wire [11:0] cfg_bcr_crossing;
@@ -114,6 +117,10 @@ module regs_bench #(
   wire [23:0] cfg_freq_gate;
   wire [4:0] cfg_busy_mon_k;
   wire [48*32-1:0] cfg_hist_sel;
+  wire cfg_hot_enable;
+  wire [3:0] cfg_hot_group;
+  wire [3:0] cfg_hot_shift;
+  wire [3:0] cfg_hot_window;
 
   // STATUS INPUTS AND EVENTS
   reg [3:0] phase = 4'd0;
@@ -146,7 +153,7 @@ module regs_bench #(
   reg st_freq_valid;
   reg [32*TW_PORTS-1:0] st_busy_fraction;
   reg [31:0] st_mon_status;
-  reg [9:0] ev;  // STATUS events in bit order, bit 4 unused (from the aligner)
+  reg [10:0] ev;  // STATUS events in bit order, bit 4 unused (from the aligner)
   reg [IN_PORTS-1:0] ev_align_port_error;
 
   gctp_regs #(
@@ -268,7 +275,12 @@ module regs_bench #(
       .cfg_busy_mon_k(cfg_busy_mon_k),
       .st_busy_fraction(st_busy_fraction),
       .cfg_hist_sel(cfg_hist_sel),
-      .st_mon_status(st_mon_status)
+      .st_mon_status(st_mon_status),
+      .cfg_hot_enable(cfg_hot_enable),
+      .cfg_hot_group(cfg_hot_group),
+      .cfg_hot_shift(cfg_hot_shift),
+      .cfg_hot_window(cfg_hot_window),
+      .ev_hot_item(ev[10])
   );
 
   // ERRORS
@@ -281,6 +293,14 @@ module regs_bench #(
   endtask
 
   // REGISTER MAP
+  function automatic bit hot_register(input bit [19:0] a);
+    return a >= 20'h00D80 && a < 20'h00E80;
+  endfunction
+
+  function automatic bit hot_flag(input bit [19:0] a);
+    return a >= 20'h00D80 && a < 20'h00E00;
+  endfunction
+
   function automatic desc_t lookup(input bit [19:0] byte_addr);
     desc_t d;
     bit [19:0] a;
@@ -296,9 +316,17 @@ module regs_bench #(
     if ((a >= 20'h32000 && a < 20'h33000) || (a >= 20'h40000 && a < 20'h50000)) d.unit = U_BGRP;
     if (a >= 20'h33000 && a < 20'h34000) d.unit = U_VETO;
     if ((a >= 20'h34000 && a < 20'h37000) || (a >= 20'h00600 && a < 20'h00800)) d.unit = U_PRESCALE;
+    if (a >= 20'h37000 && a < 20'h38000) d.unit = U_HOT;
     if (d.unit >= 0) begin
       d.kind = K_TABLE;
       d.held = 1'b1;
+      return d;
+    end
+
+    // HOT_FLAG and HOT_MASK, served by the hot-item unit at any time
+    if (hot_register(a)) begin
+      d.kind = K_TABLE;
+      d.unit = U_HOT;
       return d;
     end
 
@@ -306,11 +334,11 @@ module regs_bench #(
       20'h000, 20'h004: d.kind = K_RO;
       20'h008: begin
         d.kind = K_W1C;
-        d.mask = 32'h3FF;
+        d.mask = 32'h7FF;
       end
       20'h00C: begin
         d.kind = K_RW;
-        d.mask = 32'h3FF;
+        d.mask = 32'h7FF;
       end
       20'h010: begin
         d.kind = K_RW;
@@ -382,6 +410,11 @@ module regs_bench #(
         d.rst  = 32'd12;
       end
       20'hB00: d.kind = K_RO;
+      20'hD00: begin
+        d.kind = K_RW;
+        d.mask = 32'hFFF1;
+        d.held = 1'b1;
+      end
       default: ;
     endcase
 
@@ -498,7 +531,7 @@ module regs_bench #(
     return (a * 32'h9E37_79B9) ^ 32'h5A5A_0F0F;
   endfunction
 
-  // A unit answers an error for entries beyond the build and for writes to ITEM_CUT.
+  // A unit answers an error for entries beyond the build and for writes to ITEM_CUT and HOT_MASK.
   function automatic bit table_error(input int a, input bit write);
     int w;
     w = a >> 2;
@@ -510,6 +543,9 @@ module regs_bench #(
     end
     if (a >= 20'h40000 && a < 20'h50000) return ((a - 20'h40000) >> 2) >= ORBIT;
     if (a >= 20'h600 && a < 20'h800) return ((a - 20'h600) >> 2) >= ITEMS / 8;
+    if (a >= 20'h37000 && a < 20'h38000) return ((a - 20'h37000) >> 2) >= ITEMS;
+    if (hot_flag(a)) return ((a - 20'hD80) >> 2) >= HOT_WORDS;
+    if (hot_register(a)) return write || ((a - 20'hE00) >> 2) >= HOT_WORDS;
     return 1'b1;
   endfunction
 
@@ -596,7 +632,8 @@ module regs_bench #(
       end
       K_TABLE: begin
         err = table_error(a, 1'b1);
-        if (!err) tmem[a] = data;
+        if (!err && hot_flag(a)) tmem[a] = (tmem.exists(a) ? tmem[a] : table_init(a)) & ~(data & sm);
+        else if (!err) tmem[a] = data;
       end
       default: err = 1'b1;
     endcase
@@ -725,6 +762,11 @@ module regs_bench #(
     check_vector("cfg_freq_gate", cfg_freq_gate, mreg[20'h900][23:0]);
     check_vector("cfg_busy_mon_k", cfg_busy_mon_k, mreg[20'h90C][4:0]);
     check_vector("cfg_hist_sel", cfg_hist_sel, hist_sel);
+    w = mreg[20'hD00];
+    check_vector("cfg_hot_enable", cfg_hot_enable, w[0]);
+    check_vector("cfg_hot_group", cfg_hot_group, w[7:4]);
+    check_vector("cfg_hot_shift", cfg_hot_shift, w[11:8]);
+    check_vector("cfg_hot_window", cfg_hot_window, w[15:12]);
     check_vector("irq", irq, |(mreg[20'h008] & mreg[20'h00C]));
     check_vector("cmd_bcr_request", cmd_bcr_request, exp_bcr_request);
     check_vector("cmd_ecr_request", cmd_ecr_request, exp_ecr_request);
@@ -746,6 +788,9 @@ module regs_bench #(
   int cov_table_read;
   int cov_table_write;
   int cov_table_error;
+  int cov_hot_item_meets_clear;
+  int cov_hot_register_in_hold;
+  int cov_hot_flag_strobe;
 
   // MONITOR
   // Inputs change just after the rising edge and everything is sampled on the falling edge, so
@@ -754,8 +799,8 @@ module regs_bench #(
   bit prev_bvalid;
   bit prev_rvalid;
   bit prev_hold;
-  bit [3:0] prev_host_valid;
-  bit [9:0] prev_events;
+  bit [UNITS-1:0] prev_host_valid;
+  bit [10:0] prev_events;
   bit [IN_PORTS-1:0] prev_align_events;
   bit [6:0] prev_arm_clear;
   bit aw_open;
@@ -769,6 +814,8 @@ module regs_bench #(
   bit rd_answered;
   bit wr_acked;  // the host unit has answered the open table write
   bit rd_acked;
+  int wr_ack_cycle;
+  int rd_ack_cycle;
   int wr_arrival;
   int rd_arrival;
   bit [31:0] read_expect_data;
@@ -791,10 +838,10 @@ module regs_bench #(
       model_reset();
       prev_bvalid = 1'b0;
       prev_rvalid = 1'b0;
-      prev_events = 10'd0;
+      prev_events = 11'd0;
       prev_align_events = {IN_PORTS{1'b0}};
       prev_arm_clear = 7'd0;
-      prev_host_valid = 4'd0;
+      prev_host_valid = {UNITS{1'b0}};
       if (aw_open || w_open || ar_open) cov_reset_open++;
       // A table write cut by the reset may or may not have reached its unit.
       if (aw_open && w_open && lookup(aw_open_addr).kind == K_TABLE) begin
@@ -835,6 +882,10 @@ module regs_bench #(
       if (lookup(ar_open_addr).kind == K_TABLE) begin
         cov_table_read++;
         if (!rd_acked) fail($sformatf("table read 0x%05h answered before its unit", ar_open_addr));
+        else if (cycle != rd_ack_cycle + 1)
+          fail($sformatf(
+               "read 0x%05h: RVALID rose %0d cycles after the ack", ar_open_addr, cycle - rd_ack_cycle
+               ));
       end
       rd_answered = 1'b1;
     end
@@ -851,8 +902,11 @@ module regs_bench #(
       if (ar_open && !rd_answered && rd_arrival < wr_arrival)
         fail($sformatf("write 0x%05h answered before the earlier read", aw_open_addr));
       if (ar_open && !rd_answered && rd_arrival == wr_arrival) cov_write_wins_tie++;
-      if (aw_open_addr == 20'h008 && (prev_events & w_open_data[9:0]) != 0 && w_open_strb[0])
+      if (aw_open_addr == 20'h008 && (prev_events & w_open_data[10:0]) != 0 && w_open_strb[0])
         cov_w1c_meets_event++;
+      if (aw_open_addr == 20'h008 && prev_events[10] && w_open_data[10] && w_open_strb[1])
+        cov_hot_item_meets_clear++;
+      if (hot_flag(aw_open_addr) && w_open_strb != 4'hF && !err) cov_hot_flag_strobe++;
       if (aw_open_addr == 20'h2C0 && (prev_align_events & w_open_data) != 0 && w_open_strb[0])
         cov_flags_meet_event++;
       if (aw_open_addr == 20'h18C && prev_arm_clear != 0) cov_arm_write_meets_clear++;
@@ -860,6 +914,10 @@ module regs_bench #(
         cov_table_write++;
         if (err) cov_table_error++;
         if (!wr_acked) fail($sformatf("table write 0x%05h answered before its unit", aw_open_addr));
+        else if (cycle != wr_ack_cycle + 1)
+          fail($sformatf(
+               "write 0x%05h: BVALID rose %0d cycles after the ack", aw_open_addr, cycle - wr_ack_cycle
+               ));
       end
       if ((d.kind == K_CTRL && w_open_strb[2] && w_open_data[17]) || d.kind == K_LBCMD) cov_w1s++;
       wr_answered = 1'b1;
@@ -875,16 +933,25 @@ module regs_bench #(
     if (rst_n) check_outputs();
 
     // HOST BUS
-    // the window holds PS_SEED writes only, so a PS_SEED read may start inside it
+    // The window holds PS_SEED writes only, so a PS_SEED read may start inside it. HOT_FLAG and
+    // HOT_MASK accesses are never held.
     if ((host_valid != 0) && (prev_host_valid == 0) && prev_hold &&
-        !(!host_write && host_addr[17:7] == 11'h003))
+        !(!host_write && host_addr[17:7] == 11'h003) && !hot_register({host_addr, 2'b00}))
       fail("table access started after a cycle of host_hold");
-    if ((host_valid != 0) && hold_cycles > 0) cov_table_waited++;
+    if ((host_valid != 0) && (prev_host_valid == 0) && prev_hold && hot_register({host_addr, 2'b00}))
+      cov_hot_register_in_hold++;
+    if ((host_valid != 0) && hold_cycles > 0 && !hot_register({host_addr, 2'b00}))
+      cov_table_waited++;
 
     // HANDSHAKES OF THIS CYCLE
     if (rst_n && |(host_valid & host_ack)) begin
-      if (host_write) wr_acked = 1'b1;
-      else rd_acked = 1'b1;
+      if (host_write) begin
+        wr_acked = 1'b1;
+        wr_ack_cycle = cycle;
+      end else begin
+        rd_acked = 1'b1;
+        rd_ack_cycle = cycle;
+      end
     end
     if (bvalid && bready) begin
       aw_open = 1'b0;
@@ -922,15 +989,16 @@ module regs_bench #(
     prev_rvalid = rvalid;
     prev_hold = host_hold;
     prev_host_valid = host_valid;
-    prev_events = {ev[9:5], 1'b0, ev[3:0]};
+    prev_events = {ev[10:5], 1'b0, ev[3:0]};
     prev_align_events = ev_align_port_error;
     prev_arm_clear = lb_arm_clear;
   end
 
   // HOST UNITS
   // Each unit acks after its own random delay and keeps the table words.
-  int unit_wait[4];
-  bit unit_busy[4];
+  int unit_wait[UNITS];
+  bit unit_busy[UNITS];
+  bit unit_quick;  // every unit answers at once, for latency comparisons
 
   task automatic step();
     @(posedge clk);
@@ -943,16 +1011,17 @@ module regs_bench #(
 
   always @(posedge clk) begin
     #2;
-    host_ack   = 4'd0;
-    host_err   = 4'd0;
-    host_rdata = {4 * 32{1'b1}};  // data is don't-care outside an ack
+    host_ack   = {UNITS{1'b0}};
+    host_err   = {UNITS{1'b0}};
+    host_rdata = {UNITS * 32{1'b1}};  // data is don't-care outside an ack
     if (!rst_n || !prev_rst_n) begin
-      for (int u = 0; u < 4; u++) unit_busy[u] = 1'b0;
+      for (int u = 0; u < UNITS; u++) unit_busy[u] = 1'b0;
     end else begin
-      for (int u = 0; u < 4; u++) begin
+      for (int u = 0; u < UNITS; u++) begin
         if (host_valid[u] && !unit_busy[u]) begin
           unit_busy[u] = 1'b1;
           unit_wait[u] = ($urandom_range(0, 9) == 0) ? $urandom_range(8, 40) : $urandom_range(0, 4);
+          if (unit_quick) unit_wait[u] = 0;
         end
         if (unit_busy[u]) begin
           if (!host_valid[u]) begin
@@ -967,8 +1036,11 @@ module regs_bench #(
               fail($sformatf("unit %0d got address 0x%05h", u, a));
             host_ack[u] = 1'b1;
             host_err[u] = table_error(a, host_write);
+            // A HOT_FLAG write clears the flags of its one bits.
             if (!host_err[u]) begin
-              if (host_write) umem[a] = host_wdata;
+              if (host_write && hot_flag(a))
+                umem[a] = (umem.exists(a) ? umem[a] : table_init(a)) & ~host_wdata;
+              else if (host_write) umem[a] = host_wdata;
               else host_rdata[32*u+:32] = umem.exists(a) ? umem[a] : table_init(a);
             end
             unit_busy[u] = 1'b0;
@@ -980,11 +1052,17 @@ module regs_bench #(
     end
   end
 
-  // A table write must reach its unit with the AXI data before the write response.
+  // A table write must reach its unit with the AXI data before the write response. A HOT_FLAG
+  // or HOT_MASK write carries only the bytes that WSTRB enables.
   always @(negedge clk) begin
+    bit [31:0] sent;
+    sent = w_open_data;
+    if (hot_register(aw_open_addr))
+      sent = w_open_data & {{8{w_open_strb[3]}}, {8{w_open_strb[2]}}, {8{w_open_strb[1]}},
+                            {8{w_open_strb[0]}}};
     if (rst_n && |(host_valid & host_ack) && host_write) begin
       if (!(aw_open && w_open)) fail("table write on the host bus without an AXI write");
-      else if ({host_addr, 2'b00} != aw_open_addr || host_wdata != w_open_data)
+      else if ({host_addr, 2'b00} != aw_open_addr || host_wdata != sent)
         fail($sformatf(
              "table write 0x%05h data 0x%0h, AXI 0x%05h data 0x%0h",
              {
@@ -992,7 +1070,7 @@ module regs_bench #(
              },
              host_wdata,
              aw_open_addr,
-             w_open_data
+             sent
              ));
     end
     if (rst_n && |(host_valid & host_ack) && !host_write) begin
@@ -1006,6 +1084,7 @@ module regs_bench #(
   int hold_mode;  // 0 off, 1 random windows, 2 driven by the test
   int event_rate;  // events per 1000 cycles and bit
   int hold_left;
+  bit force_hot_item;  // one hot_item pulse at the next cycle
 
   task automatic randomize_status();
     st_phase_locked = $urandom;
@@ -1044,8 +1123,12 @@ module regs_bench #(
   always @(posedge clk) begin
     #1;
     if ($urandom_range(0, 15) == 0) randomize_status();
-    for (int i = 0; i < 10; i++) ev[i] = ($urandom_range(0, 999) < event_rate);
+    for (int i = 0; i < 11; i++) ev[i] = ($urandom_range(0, 999) < event_rate);
     ev[4] = 1'b0;
+    if (force_hot_item) begin
+      ev[10] = 1'b1;
+      force_hot_item = 1'b0;
+    end
     for (int p = 0; p < IN_PORTS; p++)
     ev_align_port_error[p] = ($urandom_range(0, 999) < event_rate);
     lb_arm_clear = ($urandom_range(0, 999) < event_rate) ? 7'($urandom) : 7'd0;
@@ -1161,6 +1244,7 @@ module regs_bench #(
       5: return 20'h30000 + 20'h1000 * $urandom_range(0, 6) + 4 * $urandom_range(0, 3);
       6: return 20'h40000 + 4 * $urandom_range(0, 7);
       7: return 20'h36000 + 4 * $urandom_range(0, 3);
+      8: return 20'h37000 + 4 * $urandom_range(0, ITEMS + 1);
       default: return 20'h10000 + 4 * $urandom_range(0, 7);
     endcase
   endfunction
@@ -1170,7 +1254,9 @@ module regs_bench #(
     pick = $urandom_range(0, 99);
     if (pick < 55) return 4 * $urandom_range(0, 20'h2FF);  // register pages
     if (pick < 65) return 20'h010 + 4 * $urandom_range(0, 1);  // scratch neighbourhood
-    if (pick < 90) return random_table_addr();
+    if (pick < 85) return random_table_addr();
+    if (pick < 88) return 20'hD80 + 4 * $urandom_range(0, 63);  // HOT_FLAG and HOT_MASK
+    if (pick < 90) return 20'hD00 + 4 * $urandom_range(0, 1);  // HOT_CTRL neighbourhood
     return {$urandom_range(0, 15), 16'd0} | (20'($urandom) & 20'hFFFC);  // anywhere
   endfunction
 
@@ -1239,10 +1325,14 @@ module regs_bench #(
         20'h00AC0,
         20'h00B04,
         20'h00C00,
+        20'h00D04,
+        20'h00D7C,
+        20'h00E80,
+        20'h00EFC,
         20'h01000,
         20'h08000,
         20'h0FFFC,
-        20'h37000,
+        20'h38000,
         20'h3FFFC,
         20'h50000,
         20'h5FFFC,
@@ -1348,7 +1438,11 @@ module regs_bench #(
         20'h00A00,
         20'h10000,
         20'h00600,
-        20'h40000
+        20'h40000,
+        20'h00D00,
+        20'h37000,
+        20'h37004,
+        20'h00D00
     };
     hold_mode = 2;
     foreach (held_addrs[i]) begin
@@ -1383,6 +1477,7 @@ module regs_bench #(
     host_hold = 1'b0;
 
     // Other accesses are served as outside the window: same latency, cycle for cycle.
+    unit_quick = 1'b1;
     foreach (unheld_writes[i]) begin
       int out_window;
       int in_window;
@@ -1409,17 +1504,18 @@ module regs_bench #(
         fail($sformatf("read 0x%05h took %0d cycles in the window and %0d outside",
                        unheld_reads[i], in_window, out_window));
     end
+    unit_quick = 1'b0;
     hold_mode = 0;
   endtask
 
   // Registers that the window does not hold, and reads of held ones.
   bit [19:0] unheld_writes[$] = '{
       20'h00008, 20'h0000C, 20'h00010, 20'h00100, 20'h00120, 20'h00180, 20'h00184, 20'h0040C,
-      20'h00900, 20'h00104
+      20'h00900, 20'h00104, 20'h00D80, 20'h00D84, 20'h00E00, 20'h00DFC
   };
   bit [19:0] unheld_reads[$] = '{
       20'h00008, 20'h00200, 20'h00204, 20'h00300, 20'h0018C, 20'h00188, 20'h00A00, 20'h00808,
-      20'h00500, 20'h00014
+      20'h00500, 20'h00014, 20'h00D80, 20'h00E00, 20'h00E7C, 20'h00D00
   };
 
   // An access with every ready and valid high at once: cycles from the request to the response.
@@ -1499,7 +1595,7 @@ module regs_bench #(
     bit [31:0] data;
     event_rate = 150;
     for (int i = 0; i < 200; i++) begin
-      axi_write(20'h008, 32'h3FF, 4'h3, resp);
+      axi_write(20'h008, 32'h7FF, 4'h3, resp);
       axi_read(20'h008, data, resp);
       axi_write(20'h00C, $urandom, 4'($urandom), resp);
       axi_write(20'h2C0, 32'hFFFF_FFFF, 4'($urandom), resp);
@@ -1508,6 +1604,58 @@ module regs_bench #(
       axi_read(20'h18C, data, resp);
     end
     event_rate = 5;
+  endtask
+
+  // STATUS.hot_item alone: set in the cycle after the pulse, irq through IRQ_MASK bit 10 only.
+  task automatic hot_item_status();
+    bit [1:0] resp;
+    event_rate = 0;
+    repeat (2) step();
+    axi_write(20'h008, 32'h7FF, 4'hF, resp);
+    axi_write(20'h00C, 32'h3FF, 4'hF, resp);
+    read_check(20'h008, 32'd0, 2'b00);
+    force_hot_item = 1'b1;
+    do @(negedge clk); while (!ev[10]);
+    @(negedge clk);
+    if (irq) fail("irq raised by hot_item with IRQ_MASK bit 10 clear");
+    step();
+    read_check(20'h008, 32'h400, 2'b00);
+    axi_write(20'h00C, 32'h400, 4'h2, resp);
+    @(negedge clk);
+    if (!irq) fail("irq not raised by hot_item with IRQ_MASK bit 10 set");
+    step();
+    read_check(20'h00C, 32'h4FF, 2'b00);
+    axi_write(20'h008, 32'h400, 4'h1, resp);
+    read_check(20'h008, 32'h400, 2'b00);
+    axi_write(20'h008, 32'h400, 4'h2, resp);
+    read_check(20'h008, 32'd0, 2'b00);
+    @(negedge clk);
+    if (irq) fail("irq still high after hot_item was cleared");
+    step();
+    axi_write(20'h00C, 32'h0, 4'hF, resp);
+    event_rate = 5;
+  endtask
+
+  // HOT_CTRL reads back as written and drives its four fields, byte lane by byte lane.
+  task automatic hot_ctrl_fields();
+    bit [1:0] resp;
+    axi_write(20'hD00, 32'hFFFF_FFFF, 4'hF, resp);
+    read_check(20'hD00, 32'h0000_FFF1, 2'b00);
+    if (!(cfg_hot_enable && cfg_hot_group == 4'hF && cfg_hot_shift == 4'hF &&
+          cfg_hot_window == 4'hF))
+      fail("HOT_CTRL fields not all set");
+    axi_write(20'hD00, 32'h0000_0000, 4'h2, resp);
+    read_check(20'hD00, 32'h0000_00F1, 2'b00);
+    axi_write(20'hD00, 32'h0000_A530, 4'h3, resp);
+    read_check(20'hD00, 32'h0000_A530, 2'b00);
+    if (cfg_hot_enable || cfg_hot_group != 4'h3 || cfg_hot_shift != 4'h5 || cfg_hot_window != 4'hA)
+      fail($sformatf(
+           "HOT_CTRL 0xA530 gave enable %0d group %0d shift %0d window %0d",
+           cfg_hot_enable,
+           cfg_hot_group,
+           cfg_hot_shift,
+           cfg_hot_window
+           ));
   endtask
 
   // WATCHDOG
@@ -1526,11 +1674,13 @@ module regs_bench #(
     event_rate = 5;
     max_delay = 4;
     host_hold = 1'b0;
-    host_ack = 4'd0;
-    host_err = 4'd0;
-    host_rdata = {4 * 32{1'b0}};
+    host_ack = {UNITS{1'b0}};
+    host_err = {UNITS{1'b0}};
+    host_rdata = {UNITS * 32{1'b0}};
     lb_arm_clear = 7'd0;
-    ev = 10'd0;
+    ev = 11'd0;
+    force_hot_item = 1'b0;
+    unit_quick = 1'b0;
     ev_align_port_error = {IN_PORTS{1'b0}};
     awaddr = 20'd0;
     wdata = 32'd0;
@@ -1555,6 +1705,8 @@ module regs_bench #(
     read_before_write();
     hold_window();
     w1c_against_events();
+    hot_item_status();
+    hot_ctrl_fields();
     $display("[%s] directed steps done at cycle %0d", bench_name, cycle);
 
     hold_mode = 1;
@@ -1581,6 +1733,9 @@ module regs_bench #(
     if (cov_w1s == 0) fail("no request bit written");
     if (cov_table_read == 0 || cov_table_write == 0 || cov_table_error == 0)
       fail("table reads, writes or errors not seen");
+    if (cov_hot_item_meets_clear == 0) fail("never cleared STATUS.hot_item in the cycle of its event");
+    if (cov_hot_register_in_hold == 0) fail("no HOT_FLAG or HOT_MASK access started in the window");
+    if (cov_hot_flag_strobe == 0) fail("no HOT_FLAG write with a partial WSTRB");
     $display("[%s] %0d cycles, %0d errors; W1C meets event %0d, arm meets clear %0d, tie %0d",
              bench_name, cycle, errors, cov_w1c_meets_event, cov_arm_write_meets_clear,
              cov_write_wins_tie);

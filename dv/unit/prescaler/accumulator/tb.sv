@@ -50,6 +50,8 @@ module tb;
       .tbp_slot(tbp_slot),
       .tbp_bits(tbp_bits),
       .tbp_blk_first(tbp_blk_first),
+      .hot_mask_next({ITEMS{1'b0}}),
+      .cfg_hot_shift(4'd0),
       .tap_valid(tap_valid),
       .tap_slot(tap_slot),
       .tap_bits(tap_bits),
