@@ -71,8 +71,8 @@ test-%:
 # TARGETS OF THE SPECIFICATION
 .PHONY: prescale-accuracy
 prescale-accuracy:
-	@$(PYTHON) dv/run_tests.py prescale_accuracy
-	@grep '^segment' build/test/prescale_accuracy.log
+	@$(PYTHON) dv/run_tests.py --logs $(TEST_LOGS) prescale_accuracy
+	@grep '^segment' $(TEST_LOGS)/prescale_accuracy.log
 
 # MUTANTS
 # Draws add rows to the table and never change existing ones.

@@ -1,11 +1,13 @@
-// Realized prescale ratios in random and deterministic mode.
+// Realized prescale ratios in random and deterministic mode, plain and raised by the hot-item rule.
 module tb;
 
   localparam int ITEMS = 64;
   localparam int LANES = ITEMS / 8;
   localparam int RANDOM_LANES = 4;  // lanes 0 to 3 random, 4 to 7 deterministic
   localparam int SEGMENT_CROSSINGS = 12_500;  // 8 slots x 12,500 = 100,000 TBPs per lane
-  localparam int SEGMENTS = 3;  // 0 before the first swap, 1 distinct seeds, 2 zero seeds
+  // 0 before the first swap, 1 distinct seeds, 2 zero seeds, 3 and 4 every item raised
+  localparam int SEGMENTS = 5;
+  localparam int RAISED_FIRST = 3;
   localparam int GRP_PRESCALE = 4;
   localparam bit [17:0] WORD_PRESCALE = 18'h0D000;
   localparam bit [17:0] WORD_MODE = 18'h0D400;
@@ -14,6 +16,9 @@ module tb;
 
   // P = 1, 1.5, 7.25 and 1,000 as 24.8 values
   localparam bit [31:0] PRESCALES[RANDOM_LANES] = '{32'd256, 32'd384, 32'd1856, 32'd256000};
+
+  // Raise shifts of segments 3 and 4
+  localparam int SHIFTS[2] = '{1, 3};
 
   logic clk = 0;
   always #1 clk = !clk;
@@ -31,6 +36,8 @@ module tb;
   logic [2:0] tbp_slot;
   logic [LANES-1:0] tbp_bits;
   logic tbp_blk_first;
+  logic [ITEMS-1:0] hot_mask_next;
+  logic [3:0] cfg_hot_shift;
   wire tap_valid;
   wire [2:0] tap_slot;
   wire [LANES-1:0] tap_bits;
@@ -55,6 +62,8 @@ module tb;
       .tbp_slot(tbp_slot),
       .tbp_bits(tbp_bits),
       .tbp_blk_first(tbp_blk_first),
+      .hot_mask_next(hot_mask_next),
+      .cfg_hot_shift(cfg_hot_shift),
       .tap_valid(tap_valid),
       .tap_slot(tap_slot),
       .tap_bits(tap_bits),
@@ -63,12 +72,21 @@ module tb;
 
   int errors = 0;
 
-  // Prescale of lane l in segment s: segment 2 rotates the set by one lane.
+  // Prescale of lane l in segment s: segments 2 and 4 rotate the set by one lane.
   function automatic bit [31:0] prescale_of(int segment, int lane);
     int k = lane % RANDOM_LANES;
     if (segment == 0) return 0;
-    if (segment == 2) k = (k + 1) % RANDOM_LANES;
+    if (segment == 2 || segment == 4) k = (k + 1) % RANDOM_LANES;
     return PRESCALES[k];
+  endfunction
+
+  function automatic int shift_of(int segment);
+    return (segment >= RAISED_FIRST) ? SHIFTS[segment-RAISED_FIRST] : 0;
+  endfunction
+
+  // Prescale in effect: Q times 2^k for a raised item (no set prescale here saturates)
+  function automatic longint unsigned effective_of(int segment, int lane);
+    return longint'(prescale_of(segment, lane)) << shift_of(segment);
   endfunction
 
   // HOST ACCESS
@@ -104,9 +122,15 @@ module tb;
           errors++;
         end
       end
-      // distinct seeds first, then zero seeds in every lane
-      host_access(1, WORD_SEED + l, (segment == 1) ? 32'h1234_5678 * (l + 3) : 32'd0, rdata, err);
+      // distinct seeds first, then zero seeds in every lane, then distinct seeds again
+      host_access(1, WORD_SEED + l,
+                  (segment == 1 || segment == 3) ? 32'h1234_5678 * (l + segment + 2) : 32'd0, rdata,
+                  err);
     end
+    // The raise settings reach the prescaler ahead of the boundary, as the shadow copy and the
+    // decision do, and must not act before the first event of the segment.
+    cfg_hot_shift = 4'(shift_of(segment));
+    hot_mask_next = (segment >= RAISED_FIRST) ? '1 : '0;
   endtask
 
   // STREAM: every item has a TBP in every crossing
@@ -127,13 +151,14 @@ module tb;
       bit first;
       if (phase == 0) begin
         if (segment_sent == 0 && configured[1] ||
-            segment_sent == 1 && segment_crossings == SEGMENT_CROSSINGS) begin
+            segment_sent > 0 && segment_sent < SEGMENTS - 1 &&
+            segment_crossings == SEGMENT_CROSSINGS) begin
           if (!configured[segment_sent+1])
             $fatal(1, "segment %0d not configured in time", segment_sent + 1);
           segment_sent = segment_sent + 1;
           segment_crossings = 0;
           first = 1;
-        end else if (segment_sent == 2 && segment_crossings == SEGMENT_CROSSINGS) begin
+        end else if (segment_sent == SEGMENTS - 1 && segment_crossings == SEGMENT_CROSSINGS) begin
           stream_done = 1;
         end else begin
           first = 0;
@@ -173,9 +198,18 @@ module tb;
   end
 
   // CHECKS
+  function automatic string label_of(int segment, int lane);
+    string seeds = (segment == 1 || segment == 3) ? "distinct seeds," : "zero seeds,";
+    if (segment < RAISED_FIRST) return seeds;
+    return $sformatf(
+        "%s P = %.2f raised by 2^%0d,", seeds, prescale_of(segment, lane) / 256.0, shift_of(segment)
+    );
+  endfunction
+
   task automatic check_segment(int segment);
     for (int l = 0; l < LANES; l++) begin
-      longint unsigned q = prescale_of(segment, l);
+      longint unsigned q = effective_of(segment, l);
+      string label = label_of(segment, l);
       int tbps = 0;
       int taps = 0;
       for (int s = 0; s < 8; s++) begin
@@ -193,9 +227,8 @@ module tb;
         real sigma = $sqrt(p * (1.0 - p) / tbps);
         real deviation = (sigma > 0.0) ? (ratio - p) / sigma : 0.0;
         $display(
-            "segment %0d %s seeds, random P = %8.2f: TAP/TBP = %0d/%0d = %.6f, 1/P = %.6f, sigma %.6f, deviation %.2f sigma",
-            segment, (segment == 1) ? "distinct" : "zero", q / 256.0, taps, tbps, ratio, p, sigma,
-            deviation);
+            "segment %0d %s random P = %8.2f: TAP/TBP = %0d/%0d = %.6f, 1/P = %.6f, sigma %.6f, deviation %.2f sigma",
+            segment, label, q / 256.0, taps, tbps, ratio, p, sigma, deviation);
         if (tbps != 8 * SEGMENT_CROSSINGS || (ratio - p) > 3.0 * sigma || (p - ratio) > 3.0 * sigma) begin
           $error("random P = %.2f outside three sigma", q / 256.0);
           errors++;
@@ -213,9 +246,9 @@ module tb;
           end
         end
         $display(
-            "segment %0d %s seeds, deterministic P = %8.2f: %0d of %0d TBPs per item, floor(K/P) = %0d, %s",
-            segment, (segment == 1) ? "distinct" : "zero", q / 256.0, tap_count[segment][l],
-            tbp_count[segment][l], (longint'(tbp_count[segment][l]) * 256) / q,
+            "segment %0d %s deterministic P = %8.2f: %0d of %0d TBPs per item, floor(K/P) = %0d, %s",
+            segment, label, q / 256.0, tap_count[segment][l], tbp_count[segment][l],
+            (longint'(tbp_count[segment][l]) * 256) / q,
             exact ? "exact in all 8 items" : "MISMATCH");
       end
     end
@@ -232,15 +265,19 @@ module tb;
     tbp_bits = 0;
     tbp_blk_first = 0;
     blk_swap = 0;
-    configured = '{1, 0, 0};
+    hot_mask_next = '0;
+    cfg_hot_shift = 0;
+    configured = '{1, 0, 0, 0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1;
     configure(1);
     configured[1] = 1;
-    wait (segment_sent == 1);
-    repeat (20) @(posedge clk);
-    configure(2);
-    configured[2] = 1;
+    for (int segment = 2; segment < SEGMENTS; segment++) begin
+      wait (segment_sent == segment - 1);
+      repeat (20) @(posedge clk);
+      configure(segment);
+      configured[segment] = 1;
+    end
     wait (stream_done);
     repeat (10) @(posedge clk);
     for (int segment = 0; segment < SEGMENTS; segment++) check_segment(segment);
@@ -254,7 +291,7 @@ module tb;
   end
 
   initial begin
-    #2_000_000;
+    #4_000_000;
     $fatal(1, "watchdog: the test did not finish");
   end
 

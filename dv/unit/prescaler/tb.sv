@@ -1,4 +1,4 @@
-// Prescaler unit test with random streams and host traffic.
+// Prescaler unit test with random streams, host traffic and hot-item raises.
 
 // One build of the prescaler with its own stimulus, model and scoreboard.
 module prescaler_env #(
@@ -35,6 +35,8 @@ module prescaler_env #(
   logic [2:0] tbp_slot;
   logic [LANES-1:0] tbp_bits;
   logic tbp_blk_first;
+  logic [ITEMS-1:0] hot_mask_next;
+  logic [3:0] cfg_hot_shift;
   wire tap_valid;
   wire [2:0] tap_slot;
   wire [LANES-1:0] tap_bits;
@@ -59,6 +61,8 @@ module prescaler_env #(
       .tbp_slot(tbp_slot),
       .tbp_bits(tbp_bits),
       .tbp_blk_first(tbp_blk_first),
+      .hot_mask_next(hot_mask_next),
+      .cfg_hot_shift(cfg_hot_shift),
       .tap_valid(tap_valid),
       .tap_slot(tap_slot),
       .tap_bits(tap_bits),
@@ -88,6 +92,15 @@ module prescaler_env #(
   int cover_random[2] = '{0, 0};
   int cover_zero_seed = 0;
   int cover_edge[2] = '{0, 0};  // random number just below, or equal to, the cut
+  int cover_raised_off = 0;
+  int cover_raised_below_one = 0;
+  int cover_raised_det[2] = '{0, 0};
+  int cover_raised_random[2] = '{0, 0};
+  int cover_saturated[2] = '{0, 0};  // rejected, accepted
+  int cover_raised_edge[2] = '{0, 0};
+  int cover_restart = 0;  // accumulator restarted by a mask change alone
+  int cover_saturated_15 = 0;  // TBPs of items saturated at the shift of 15
+  int cover_shift[16];
 
   // MODEL
   bit [31:0] m_prescale[2][ITEMS];
@@ -96,6 +109,11 @@ module prescaler_env #(
   bit m_bank;
   bit [31:0] m_state[LANES];
   bit [32:0] m_acc[ITEMS];
+  bit m_raised[ITEMS];
+  bit [3:0] m_shift;
+
+  bit [ITEMS-1:0] plan_mask = '0;  // raised mask and shift of the next block
+  bit [3:0] plan_shift = 0;
 
   function automatic bit [31:0] xorshift(bit [31:0] y);
     y = y ^ (y << 13);
@@ -140,12 +158,35 @@ module prescaler_env #(
       m_seed[l]  = 0;
       m_state[l] = SEED_STEP * (l + 1);
     end
-    for (int i = 0; i < ITEMS; i++) m_acc[i] = 0;
-    m_bank = 0;
+    for (int i = 0; i < ITEMS; i++) begin
+      m_acc[i] = 0;
+      m_raised[i] = 0;
+    end
+    m_bank  = 0;
+    m_shift = 0;
   endfunction
 
-  // Expected TAP bits of one TBP beat; updates the model state.
-  function automatic bit [LANES-1:0] model_beat(int slot, bit first, bit swap, bit [LANES-1:0] tbp);
+  // Raised prescale and cut of the hot-item rule
+  function automatic void raise(input bit [31:0] q, input bit [3:0] shift,
+                                output bit [31:0] q_raised, output bit [24:0] cut_raised,
+                                output bit saturated);
+    int k = (shift == 0) ? 1 : int'(shift);
+    longint unsigned qe = (q < 256) ? 256 : longint'(q);
+    longint unsigned product = qe << k;
+    saturated = product > 64'hFFFF_FFFF;
+    if (saturated) begin
+      q_raised   = 32'hFFFF_FFFF;
+      cut_raised = 25'd1;
+    end else begin
+      q_raised   = product[31:0];
+      cut_raised = cut_of(qe[31:0]) >> k;
+    end
+  endfunction
+
+  // Expected TAP bits of one TBP beat, with the mask and shift that the inputs present in the
+  // beat's cycle; updates the model state.
+  function automatic bit [LANES-1:0] model_beat(int slot, bit first, bit swap, bit [LANES-1:0] tbp,
+                                                bit [ITEMS-1:0] mask_next, bit [3:0] shift_next);
     bit [LANES-1:0] tap = '0;
     if (slot == 0 && first && swap) begin
       m_bank = !m_bank;
@@ -154,19 +195,36 @@ module prescaler_env #(
         if (m_seed[l] == 0) cover_zero_seed++;
       end
       for (int i = 0; i < ITEMS; i++) m_acc[i] = 0;
+      m_shift = shift_next;
+      cover_shift[m_shift]++;
     end
     for (int l = 0; l < LANES; l++) begin
       int i;
       bit [31:0] q;
+      bit [31:0] q_raised;
+      bit [24:0] cut;
+      bit saturated;
       bit [23:0] r;
       m_state[l] = xorshift(m_state[l]);
       i = slot * LANES + l;
+      if (first && mask_next[i] != m_raised[i]) begin
+        if (!swap && m_acc[i] != 0) cover_restart++;
+        m_acc[i] = 0;
+        m_raised[i] = mask_next[i];
+      end
       q = m_prescale[m_bank][i];
+      cut = cut_of(q);
+      saturated = 0;
+      if (m_raised[i] && q != 0) begin
+        raise(q, m_shift, q_raised, cut, saturated);
+        q = q_raised;
+      end
       r = m_state[l][31:8];
       if (tbp[l]) begin
         if (q == 0) begin
           tap[l] = 0;
-          cover_off++;
+          if (m_raised[i]) cover_raised_off++;
+          else cover_off++;
         end else if (q < 256) begin
           tap[l] = 1;
           cover_below_one++;
@@ -176,13 +234,24 @@ module prescaler_env #(
             m_acc[i] = m_acc[i] - q;
             tap[l]   = 1;
           end
-          cover_det[tap[l]]++;
+          if (m_raised[i]) cover_raised_det[tap[l]]++;
+          else cover_det[tap[l]]++;
         end else begin
-          tap[l] = {1'b0, r} < cut_of(q);
-          cover_random[tap[l]]++;
-          if ({1'b0, r} + 1 == cut_of(q)) cover_edge[0]++;
-          if ({1'b0, r} == cut_of(q)) cover_edge[1]++;
+          tap[l] = {1'b0, r} < cut;
+          if (m_raised[i]) begin
+            cover_raised_random[tap[l]]++;
+            if (saturated) cover_saturated[tap[l]]++;
+            if (saturated && m_shift == 15) cover_saturated_15++;
+            if ({1'b0, r} + 1 == cut) cover_raised_edge[0]++;
+            if ({1'b0, r} == cut) cover_raised_edge[1]++;
+          end else begin
+            cover_random[tap[l]]++;
+            if ({1'b0, r} + 1 == cut) cover_edge[0]++;
+            if ({1'b0, r} == cut) cover_edge[1]++;
+          end
         end
+        if (m_raised[i] && m_prescale[m_bank][i] != 0 && m_prescale[m_bank][i] < 256)
+          cover_raised_below_one++;
       end
     end
     return tap;
@@ -229,7 +298,7 @@ module prescaler_env #(
 
   function automatic bit [31:0] random_prescale();
     case (rnd(
-        12
+        14
     ))
       0: return 0;
       1: return 1 + rnd(255);
@@ -242,12 +311,16 @@ module prescaler_env #(
       8: return 1856;
       9: return 512 + rnd(4);
       10: return 255;
+      11: return 32'hFFFF_FFFF >> (1 + rnd(15));  // largest prescale that a shift keeps
+      12: return (32'hFFFF_FFFF >> (1 + rnd(15))) + 1;
       default: return 256 + rnd(4096);
     endcase
   endfunction
 
   function automatic void start_op();
     int k = rnd(21);
+    // more seeds steered at the cut of raised items
+    if (k < 6 && rnd(3) == 0) k = 11;
     op_busy  = 1;
     op_write = 0;
     op_bad   = 0;
@@ -268,12 +341,20 @@ module prescaler_env #(
       // below it, for the first event after the next swap.
       bit [24:0] cut;
       bit [31:0] target;
-      op_kind = OP_SEED;
+      op_kind  = OP_SEED;
       op_write = 1;
       op_index = rnd(LANES);
+      for (int n = 0; n < 4 && !plan_mask[op_index]; n++) op_index = rnd(LANES);
       cut = cut_of(m_prescale[!m_bank][op_index]);
+      // The raised cut when the item is raised after the next swap
+      if (plan_mask[op_index] && m_prescale[!m_bank][op_index] != 0) begin
+        bit [31:0] q_raised;
+        bit saturated;
+        raise(m_prescale[!m_bank][op_index], plan_shift, q_raised, cut, saturated);
+      end
       if (cut == 0 || cut[24]) cut = 25'h0FFFFFF;
-      target  = {cut[23:0] - 24'(rnd(2)), 8'(1 + rnd(255))};
+      target = {cut[23:0] - 24'(rnd(2)), 8'(1 + rnd(255))};
+      if (target == 0) target = 32'h0000_0100;
       op_data = xorshift_back(target);
       if (xorshift(op_data) != target) begin
         $error("env %0d: xorshift_back is wrong", ITEMS);
@@ -289,7 +370,13 @@ module prescaler_env #(
       // slot-0 items, whose random numbers the crafted seeds steer
       op_kind  = OP_PRESCALE;
       op_write = 1;
-      op_data  = 257 + rnd(4000);
+      case (rnd(
+          3
+      ))
+        0: op_data = 257 + rnd(4000);
+        1: op_data = random_prescale();
+        default: op_data = 32'hFFFF_FFFF;  // saturates at every shift
+      endcase
     end
     if (k == 20) begin
       op_index = rnd(LANES);
@@ -372,6 +459,35 @@ module prescaler_env #(
   int reset_left = 0;
   bit tap_was_valid = 0;
 
+  function automatic bit [ITEMS-1:0] random_mask();
+    bit [ITEMS-1:0] mask;
+    case (rnd(
+        5
+    ))
+      0: return '0;
+      1: return '1;
+      2: begin
+        mask = plan_mask;
+        for (int n = 0; n < 3; n++) mask[rnd(ITEMS)] ^= 1;
+        return mask;
+      end
+      default: begin
+        for (int i = 0; i < ITEMS; i++) mask[i] = rnd(2);
+        return mask;
+      end
+    endcase
+  endfunction
+
+  function automatic bit [3:0] random_shift();
+    case (rnd(
+        4
+    ))
+      0: return 0;
+      1: return 15;
+      default: return rnd(16);
+    endcase
+  endfunction
+
   function automatic void plan_crossing();
     // Like the real stream, at most eight beats in a row: one idle cycle ends every crossing.
     int gap_a = rnd(9);
@@ -453,6 +569,8 @@ module prescaler_env #(
       tbp_valid <= 0;
       host_valid <= 0;
       blk_swap <= 0;
+      hot_mask_next <= random_mask();
+      cfg_hot_shift <= random_shift();
       expected.delete();
       op_busy = 0;
       model_reset();
@@ -474,6 +592,13 @@ module prescaler_env #(
     end else begin
       blk_swap <= 0;
     end
+
+    // The mask of the next block from its decision until its first event has passed, the shadow
+    // shift through the hold window, and other values in between that must not act.
+    if (crossing >= next_block - 3 && crossing <= next_block + 1) hot_mask_next <= plan_mask;
+    else if (rnd(50) == 0) hot_mask_next <= random_mask();
+    if (crossing >= next_block - 6 && crossing <= next_block + 3) cfg_hot_shift <= plan_shift;
+    else if (rnd(50) == 0) cfg_hot_shift <= random_shift();
     if (beat_of_phase[phase] >= 0) begin
       int slot = beat_of_phase[phase];
       bits = random_bits();
@@ -483,7 +608,8 @@ module prescaler_env #(
       tbp_blk_first <= first;
       if (slot == 0 && first && block_swap) swaps_seen++;
       tbps_seen += $countones(bits);
-      expected.push_back('{cycle, slot, first, model_beat(slot, first, block_swap, bits)});
+      expected.push_back('{cycle, slot, first,
+                         model_beat(slot, first, block_swap, bits, plan_mask, plan_shift)});
     end else begin
       tbp_valid <= 0;
       tbp_slot <= rnd(8);
@@ -509,6 +635,8 @@ module prescaler_env #(
         block_other = rnd(128);
         block_other[GRP_PRESCALE] = 0;
         density = (rnd(4) == 0) ? 100 : rnd(101);
+        plan_mask = random_mask();
+        plan_shift = random_shift();
       end
       crossing++;
       plan_crossing();
@@ -528,6 +656,8 @@ module prescaler_env #(
     tbp_bits = 0;
     tbp_blk_first = 0;
     blk_swap = 0;
+    hot_mask_next = '0;
+    cfg_hot_shift = 0;
     reset_at[0] = CROSSINGS / 3 + rnd(CROSSINGS / 10);
     reset_at[1] = 2 * CROSSINGS / 3 + rnd(CROSSINGS / 10);
     reset_left = 4;
@@ -557,10 +687,21 @@ module prescaler_env #(
         ITEMS, cover_off, cover_below_one, cover_det[0], cover_det[1], cover_random[0],
         cover_random[1], cover_zero_seed, cover_edge[0], cover_edge[1], latency_max[0],
         latency_max[1]);
+    $display(
+        "env ITEMS=%0d: raised TBPs at prescale 0: %0d, below 1: %0d, deterministic %0d/%0d, random %0d/%0d, saturated %0d/%0d, random number at cut-1 %0d, at cut %0d, accumulators restarted by a mask change alone %0d, saturated at a shift of 15 %0d",
+        ITEMS, cover_raised_off, cover_raised_below_one, cover_raised_det[0], cover_raised_det[1],
+        cover_raised_random[0], cover_raised_random[1], cover_saturated[0], cover_saturated[1],
+        cover_raised_edge[0], cover_raised_edge[1], cover_restart, cover_saturated_15);
     if (beats_checked < CROSSINGS * 7 || swaps_seen < 10 || host_reads_checked < 50 ||
         resets_done != 2 || cover_off == 0 || cover_below_one == 0 || cover_det[0] == 0 ||
         cover_det[1] == 0 || cover_random[0] == 0 || cover_random[1] == 0 ||
-        cover_zero_seed == 0 || cover_edge[0] == 0 || cover_edge[1] == 0) begin
+        cover_zero_seed == 0 || cover_edge[0] == 0 || cover_edge[1] == 0 ||
+        cover_raised_off == 0 || cover_raised_below_one == 0 || cover_raised_det[0] == 0 ||
+        cover_raised_det[1] == 0 || cover_raised_random[0] == 0 || cover_raised_random[1] == 0 ||
+        cover_saturated[0] == 0 || cover_saturated[1] == 0 || cover_raised_edge[0] == 0 ||
+        cover_raised_edge[1] == 0 ||
+        cover_restart == 0 || cover_shift[0] == 0 || cover_shift[15] == 0 ||
+        cover_saturated_15 == 0) begin
       $error("env %0d: too little traffic was checked", ITEMS);
       errors++;
     end
