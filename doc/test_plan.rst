@@ -84,6 +84,11 @@ crossing from the phase lock after each core reset:
 - every counter of every block (48 bits) and every bin of every histogram channel in both views,
   the set changeover, the drain and the boundary that waits for it, the block-record queue and
   ``MON_STATUS``.
+- the hot-item rule (``dv/model/gctp_hot.py``): counts per window, candidates, the drops by orbit
+  errors and by a new menu, the commits, ``HOT_FLAG`` with its W1C clears, ``STATUS.hot_item``,
+  the mask latched at each decision, the raised Q' and C' of every item and the accumulator
+  restarts they cause, ``HOT_MASK``, the raised mask of the closed set and bit 32 of the block
+  record.
 
 It checks every timing word of every crossing (port, field and crossing are printed for each
 mismatch, and all of them go to ``mismatches.txt``), the position of ``m_tw_valid``, the responses
@@ -593,6 +598,86 @@ Tests
      - the model against hand-worked cases
      - none
      - the model's own reading of the rules
+
+Hot-item rule
+~~~~~~~~~~~~~
+
+The hot-item scenarios are in ``dv/top/tb_hot_items.svh``. Most of them run on the central core at
+the layout size (64 items, 8 terms, four partitions, a 256-crossing orbit) from
+``dv/top/hot_central``, which registers these scenarios alone and keeps its build small. A short
+orbit lets a test reach windows, commits and boundaries in a few tens of thousands of cycles, and
+the rule is the same at every size. ``top_hot_trip`` runs the trip scenario at full size.
+Every scenario writes all tables through the control port.
+
+Items fire on input 0, which is set on every crossing, or on periodic generator 0 (every seventh
+crossing). The empty group is group 1 on 40 crossings that are in no other group, so an item
+fires into the rule without a TBP there. Each item sits in a partition of its own where it can, so
+its raised TAPs show as L1As in the timing words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - size
+     - what it checks
+     - cover goals
+   * - ``top_hot_trip``, ``hot_trip``
+     - full, layout
+     - a noisy item whose count equals its threshold trips, a quiet one and one whose threshold is
+       one above its count do not; items with Q = 0, Q < 256, Q·8 past the largest prescale and a
+       random-mode item trip too. ``HOT_FLAG`` is read back to back around the commit in
+       crossing 2, ``STATUS.hot_item`` and ``irq`` follow it, and the block after the commit runs
+       raised (shift 3). The thresholds are set to 0, the flags cleared after the last commit,
+       and the next block drops the raise. The closed raised mask, the block records and the
+       closed counters are read back
+     - 5 trips, 2 raised blocks, 100 raised TBPs, 2 records with the raised bit, 2 nonzero mask
+       beats, 10 nonzero flag reads, an exact ``STATUS`` read with bit 10 set, 100 cycles of
+       ``irq`` high
+   * - ``hot_threshold_max``
+     - layout
+     - windows of 2^8 orbits with every crossing in the empty group: the count of a noisy item
+       stops at 65,535 and trips a threshold of 65,535, an item at half rate does not. The first
+       judged window starts at orbit 256, since the window from the lock holds the first swap
+     - a trip at threshold 65,535, a saturated count, a raised block
+   * - ``hot_orbit_errors``
+     - layout
+     - an early pulse, a missing pulse and a re-lock that moves the pulse by 200 crossings, each
+       inside a window and inside the orbit that follows the window before it, with the flag
+       cleared after each commit so that every dropped window shows
+     - 2 windows with candidates dropped by each of early, missing and re-lock, 4 commits
+   * - ``hot_commit_clear``
+     - layout
+     - items in every slot trip on the last event of their window (the empty group is the last 8
+       crossings). A W1C clear of all flags is timed so that ``BVALID`` first rises in phase 0 of
+       crossing 2: once onto clear flags, once onto set flags with one item no longer a
+       candidate. The write latency is measured at the same phase first
+     - 2 commits meeting a clear, 8 trips, a raised block
+   * - ``hot_menu``
+     - layout
+     - a menu swap (ITEM and PRESCALE) while a flag is set and its item still trips: the mask of
+       the new block is empty, the flags clear in crossing 2, the window whose commit falls there
+       and the one before the swap are dropped. The new menu puts a quiet item at the old index
+       and noisy deterministic ones at others, with the shift changed from 2 to 15: P = 1.5
+       raised by 2^15 accepts nothing in a block, and Q = 2^17 + 1 saturates where a product cut
+       to 32 bits would accept one TBP in 128
+     - a menu clear with flags set, 2 windows dropped by the menu, 2 raised blocks
+   * - ``hot_windows``
+     - layout
+     - windows of four orbits with the rule disabled (flags set, mask empty), then a core reset
+       in the middle of a window with an access on every port in the first cycle after it; the
+       rule reads back cleared and trips again after the next crossing lock
+     - flags set with the rule disabled, 3 judged windows, a raised block
+
+The model's own cases (``top_model_self``, class ``HotRuleTests``) are worked out by hand at the
+layout size: Q' and C' for Q = 0, Q < 256 and saturation at a shift of 15, a trip at the threshold
+and none one below it, the raised prescale of deterministic and random items against an
+independent lane, a clear one cycle before, in and after the commit, each orbit error dropping its
+two windows, a re-lock inside a window of two orbits, a new menu, and a threshold of 65,535.
+
+The rule's cycle in some places is read from the specification as follows: a commit, a mask switch
+and a menu clear change ``HOT_FLAG`` and ``HOT_MASK`` from phase 0 of crossing 2, and a read that
+samples exactly that cycle may show either value; ``STATUS.hot_item`` is 1 from the cycle after
+the commit; the decision sees the flags as they stood before its cycle.
 
 Cases closed in unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,6 +7,7 @@ from collections import deque
 
 import numpy as np
 
+import gctp_hot
 import gctp_periphery
 import regmap as rm
 
@@ -28,7 +29,7 @@ IRQ_LAG = 3  # cycles from a STATUS or IRQ_MASK change to irq
 RESET_SETTLE = 5
 
 # STATUS bits
-STATUS_BITS = 10
+STATUS_BITS = 11
 ST_PHASE_ERROR = 0
 ST_EARLY_ORBIT = 1
 ST_MISSING_ORBIT = 2
@@ -39,6 +40,7 @@ ST_BOUNDARY_WAITING = 6
 ST_READOUT_OVERFLOW = 7
 ST_FREQ_DONE = 8  # the frequency meter is not modelled, so this bit is never checked
 ST_CLOSED_READY = 9
+ST_HOT_ITEM = gctp_hot.ST_HOT_ITEM
 UNKNOWN = 2
 CHUNK = 2048
 
@@ -52,6 +54,7 @@ RECORD_QUEUE = 16
 MON_CLOSED = 0x000000
 MON_OPEN = 0x010000
 MON_RECORD = 0x020000
+MON_MASK = 0x030000
 MON_HIST = 0x100000
 MON_PACKED = 0x200000
 SLVERR = 2
@@ -121,7 +124,7 @@ def parity64(v):
     return v & np.uint64(1)
 
 
-def mon_decode(addr, orbit):
+def mon_decode(addr, orbit, items=rm.ITEMS):
     """Region of a monitoring-port beat address, or None where it is unmapped."""
     a = addr & 0xFFFFF8
     if a < MON_OPEN:
@@ -130,6 +133,8 @@ def mon_decode(addr, orbit):
         return ("open", (a - MON_OPEN) >> 3) if (a - MON_OPEN) >> 3 < COUNTERS else None
     if a in (MON_RECORD, MON_RECORD + 8):
         return ("record", (a - MON_RECORD) >> 3)
+    if MON_MASK <= a < MON_MASK + 8 * rm.hot_words(items, 64):
+        return ("mask", (a - MON_MASK) >> 3)
     if MON_HIST <= a < MON_HIST + 8 * 24 * orbit:
         return ("hist",) + divmod((a - MON_HIST) >> 3, 24)
     if MON_PACKED <= a < MON_PACKED + 8 * 12 * orbit:
@@ -142,6 +147,8 @@ def describe_region(region):
         return "counter %d" % region[1]
     if region[0] == "hist":
         return "crossing %d channels %d and %d" % (region[1], 2 * region[2], 2 * region[2] + 1)
+    if region[0] == "mask":
+        return "raised mask of items %d to %d" % (64 * region[1], 64 * region[1] + 63)
     return "crossing %d channels %d to %d (packed)" % (region[1], 4 * region[2], 4 * region[2] + 3)
 
 
@@ -370,6 +377,8 @@ class BlockConfig:
         self.regs = regs_active
         self.tables = tables
         self.swapped = swapped
+        self.menu = any(swapped[g] for g in range(7) if rm.MENU_GROUPS >> g & 1)
+        self.decided_at = None  # cycle of the decision that opened the block
 
     def reg(self, name, index=None):
         return self.regs[self.build.reg_addr(name, index)]
@@ -398,6 +407,7 @@ class Model:
         self.status_reads = []
         self.scenario = None
         self.periphery = gctp_periphery.Periphery(self)
+        self.hot = gctp_hot.HotRule(self, ModelError)
         for _, text in st.marks:
             if text.startswith("scenario "):
                 self.scenario = text.split()[1]
@@ -542,6 +552,7 @@ class Model:
         if self.b.standalone:
             self._upstream_words(seg)
         self._timing_pass(seg)
+        self.hot.prepare()
         self._upstream_pass()
         self._calibration_pass()
         self._trigger_path()
@@ -642,6 +653,8 @@ class Model:
         if dec[0] == "table":
             spec, entry = dec[1], dec[2]
             self.banks.write(spec, entry, w["data"])
+            if spec.name == "HOT_THRESH":
+                self.hot.thresh_writes.append((w["time"], entry, w["data"] & spec.mask))
             held = True
             self.bump("table_writes")
             self._table_latency(w, "write")
@@ -673,6 +686,8 @@ class Model:
             self.regs.value[reg.addr] = 0
         elif reg.name in ("STATUS", "ALIGN_ERRFLAGS"):
             self.clears[reg.name].append((w["time"], data & reg.mask))
+        elif reg.name == "HOT_FLAG":
+            self.hot.clears.append((w["time"], reg.index, data & reg.mask))
         elif reg.name == "IRQ_MASK":
             self.irq_mask_changes.append((w["time"], new))
         elif reg.name == "SA_CTRL":
@@ -792,6 +807,9 @@ class Model:
                       "PHASE_ERRORS")}
         self.blocks = []
         self.records = []  # (first crossing of the next block, (number, first orbit, orbits))
+        self.orbit_err = np.zeros(K, dtype=np.int64)  # orbit errors of each event
+        self.decided_at = None
+        self.hot.begin()
         self.held_accesses = []
         self.table_accesses = []
         self.status_reads = []
@@ -865,6 +883,7 @@ class Model:
                             self._status_set(ST_BOUNDARY_WAITING, tp)
                         else:
                             self.decided = True
+                            self.decided_at = tp
                             self.waiting = False
                             arm_addr = self.b.reg_addr("LB_ARM")
                             latched = self.regs.value[arm_addr]
@@ -880,11 +899,13 @@ class Model:
                     else:
                         missing += 1
                         error = True
+                        self.orbit_err[k] |= gctp_hot.MISSING
                         self.bump("missing_orbits")
                         self._status_set(ST_MISSING_ORBIT, tp)
                 elif pulse:
                     early += 1
                     error = True
+                    self.orbit_err[k] |= gctp_hot.EARLY
                     self.bump("early_orbits")
                     self._status_set(ST_EARLY_ORBIT, tp)
                     if cand is not None and cand[0] == x and k - cand[2] == self.b.orbit:
@@ -897,6 +918,7 @@ class Model:
                             self.bump("relock_blocked")
                         else:
                             relocks += 1
+                            self.orbit_err[k] |= gctp_hot.RELOCK
                             self.bump("relocks")
                             self._status_set(ST_RELOCK, tp)
                             x = 0
@@ -1029,6 +1051,8 @@ class Model:
             self.bump("hist_sel_held")
         cfg = BlockConfig(self.b, number, k, first_orbit, dict(self.regs.active),
                           self._snapshot_tables(), swapped)
+        if number > 0:
+            cfg.decided_at = self.decided_at
         self.blocks.append(cfg)
 
     def _boundary(self, k, number, orbit_number, latched):
@@ -1521,6 +1545,7 @@ class Model:
             self._check_known(cfg)
             for lo in range(0, len(ks), CHUNK):
                 self._block_chunk(cfg, ks[lo:lo + CHUNK])
+        self.hot.resolve()
         self._prescaler()
 
     def _generators(self):
@@ -1672,6 +1697,7 @@ class Model:
         word = np.where(number >= 0, bg_data[np.maximum(number, 0)], 0).astype(np.uint32)
         tbp = item & ((word[:, None] & (bgmask[None, :] & 0xFFFF)) != 0)
         self.tbp[ks] = tbp
+        self.hot.add(cfg, ks, item, word)
 
     def _prescaler(self):
         K = self.K
@@ -1679,59 +1705,82 @@ class Model:
         if len(locked_ks) == 0:
             return
         epochs = []
-        for cfg in self.blocks:
-            if cfg is self.blocks[0] or cfg.swapped[rm.GRP_PRESCALE]:
-                epochs.append([cfg])
+        for b, cfg in enumerate(self.blocks):
+            if b == 0 or cfg.swapped[rm.GRP_PRESCALE]:
+                epochs.append([b])
             else:
-                epochs[-1].append(cfg)
-        starts = [e[0].start for e in epochs] + [K]
-        for n, epoch in enumerate(epochs):
-            lo, hi = starts[n], starts[n + 1]
-            ks = np.arange(lo, hi)
-            ks = ks[self.locked[ks]]
-            if len(ks) == 0:
-                continue
-            cfg = epoch[0]
+                epochs[-1].append(b)
+        ends = [cfg.start for cfg in self.blocks[1:]] + [K]
+        for epoch in epochs:
+            cfg = self.blocks[epoch[0]]
             q_data, _ = cfg.tables["ITEM_PRESCALE"]
             mode, _ = cfg.tables["ITEM_PSMODE"]
             q = q_data.astype(np.int64)
             det = (mode & 1).astype(bool)
-            tbp = self.tbp[ks]
-            tap = np.zeros_like(tbp)
-            small = (q > 0) & (q < 256) | (~det & (q == 256))
-            tap[:, small] = tbp[:, small]
+            rows = []
+            for b in epoch:
+                ks = np.arange(self.blocks[b].start, ends[b])
+                ks = ks[self.locked[ks]]
+                q_eff, cut, mask = self.hot.effective(b, q)
+                rows.append((b, ks, q_eff, cut, mask))
 
-            # DETERMINISTIC
-            dsel = det & (q >= 256)
-            if dsel.any():
-                counts = np.cumsum(tbp[:, dsel], axis=0, dtype=np.int64)
-                qd = q[dsel][None, :]
-                accepted = (counts * 256) // qd > ((counts - 1) * 256) // qd
-                tap[:, dsel] = tbp[:, dsel] & accepted
-                self.bump("det_tbp", tbp[:, dsel].sum())
-
-            # RANDOM
-            rsel = ~det & (q > 256)
-            if rsel.any() and tbp[:, rsel].any():
+            # The lanes step on every crossing, so the random numbers of the whole epoch are drawn
+            # when any block of it has a random-mode TBP.
+            random_used = False
+            for _, ks, q_eff, _, _ in rows:
+                rsel = ~det & (q_eff > 256)
+                random_used |= bool(rsel.any() and self.tbp[ks][:, rsel].any())
+            state = None
+            if random_used:
                 if not cfg.swapped[rm.GRP_PRESCALE]:
                     raise ModelError("random-mode prescale active without a seed load")
                 seeds = np.array([cfg.reg("PS_SEED", lane) for lane in range(self.b.lanes)],
                                  dtype=np.uint32)
-                cut = np.zeros(self.b.items, dtype=np.int64)
-                cut[rsel] = (1 << 32) // q[rsel]
                 state = np.where(seeds == 0, SEED_ZERO_FIX, seeds).astype(np.uint32)
-                items_r = np.nonzero(rsel)[0]
-                lane_of = items_r % self.b.lanes
-                slot_of = items_r // self.b.lanes
-                for c0 in range(0, len(ks), CHUNK):
-                    sub = ks[c0:c0 + CHUNK]
-                    r = xorshift_sequence(state, 8 * len(sub)).reshape(len(sub), 8, self.b.lanes)
-                    state = r[-1, 7].copy()
-                    rnd = (r[:, slot_of, lane_of] >> np.uint32(8)).astype(np.int64)
-                    acc = rnd < cut[items_r][None, :]
-                    tap[c0:c0 + len(sub), items_r] = tbp[c0:c0 + len(sub)][:, items_r] & acc
-                self.bump("random_tbp", tbp[:, rsel].sum())
-            self.tap[ks] = tap
+
+            # A deterministic accumulator restarts with the epoch and where the raise changes.
+            carry = np.zeros(self.b.items, dtype=np.int64)
+            previous = np.zeros(self.b.items, dtype=bool)
+            for b, ks, q_eff, cut, mask in rows:
+                carry[mask != previous] = 0
+                if (mask != previous).any() and b != epoch[0]:
+                    self.bump("hot_accumulator_restarts", (mask != previous).sum())
+                previous = mask
+                tbp = self.tbp[ks]
+                tap = np.zeros_like(tbp)
+                small = (q_eff > 0) & (q_eff < 256) | (~det & (q_eff == 256))
+                tap[:, small] = tbp[:, small]
+                if mask.any():
+                    self.bump("hot_raised_tbp", tbp[:, mask].sum())
+
+                # DETERMINISTIC
+                dsel = det & (q_eff >= 256)
+                if dsel.any() and len(ks):
+                    counts = carry[dsel][None, :] + np.cumsum(tbp[:, dsel], axis=0, dtype=np.int64)
+                    qd = q_eff[dsel][None, :]
+                    accepted = (counts * 256) // qd > ((counts - 1) * 256) // qd
+                    tap[:, dsel] = tbp[:, dsel] & accepted
+                    carry[dsel] = counts[-1]
+                    self.bump("det_tbp", tbp[:, dsel].sum())
+
+                # RANDOM
+                rsel = ~det & (q_eff > 256)
+                if state is not None and len(ks):
+                    items_r = np.nonzero(rsel)[0]
+                    lane_of = items_r % self.b.lanes
+                    slot_of = items_r // self.b.lanes
+                    for c0 in range(0, len(ks), CHUNK):
+                        sub = ks[c0:c0 + CHUNK]
+                        r = xorshift_sequence(state, 8 * len(sub)).reshape(len(sub), 8,
+                                                                           self.b.lanes)
+                        state = r[-1, 7].copy()
+                        if len(items_r) == 0:
+                            continue
+                        rnd = (r[:, slot_of, lane_of] >> np.uint32(8)).astype(np.int64)
+                        acc = rnd < cut[items_r][None, :]
+                        tap[c0:c0 + len(sub), items_r] = tbp[c0:c0 + len(sub)][:, items_r] & acc
+                    self.bump("random_tbp", tbp[:, rsel].sum())
+                self.tap[ks] = tap
 
     # VETO, L1A AND L1ID
     def _veto_pass(self):
@@ -2218,7 +2267,7 @@ class Model:
                 self.error(where + ": RDATA unknown")
                 last = taken
                 continue
-            region = mon_decode(addr, self.b.orbit) if well_formed else None
+            region = mon_decode(addr, self.b.orbit, self.b.items) if well_formed else None
             if region is not None and self._held_across_change(valid, taken):
                 self.bump("mon_%s_beats_held_across_change" % region[0])
             if pending is not None and region != ("record", 1):
@@ -2229,7 +2278,7 @@ class Model:
                 if resp != SLVERR or data != 0:
                     self.error(where + ": RRESP %d data 0x%016x, expected SLVERR and 0 (%s)"
                                % (resp, data, "unmapped" if well_formed else "size or burst type"))
-            elif region[0] in ("closed", "hist", "packed"):
+            elif region[0] in ("closed", "hist", "packed", "mask"):
                 self._check_closed_beat(region, a, valid, resp, data, where)
             elif region[0] == "open":
                 self._check_open_beat(region[1], a, valid, resp, data, where)
@@ -2275,7 +2324,7 @@ class Model:
             if (data ^ value) & mask == 0:
                 self.bump("mon_%s_beats" % kind)
                 seen = self.mon_read_sets.setdefault(b, {"closed": set(), "hist": set(),
-                                                          "packed": set()})
+                                                          "packed": set(), "mask": set()})
                 seen[kind].add(region[1:])
                 return
         b, value, mask = expected[-1]
@@ -2288,6 +2337,11 @@ class Model:
         full = (1 << 64) - 1
         if region[0] == "closed":
             return int(self._block_vector(b)[region[1]]), full
+        if region[0] == "mask":
+            value = self.hot.closed_mask(b, region[1])
+            if value:
+                self.bump("mon_mask_beats_nonzero")
+            return value, full
         bins, known = self._block_hist(b)
         crossing, column = region[1], region[2]
         value = 0
@@ -2325,8 +2379,9 @@ class Model:
             self.bump("mon_open_nonzero")
 
     def _record_values(self, record):
-        number, first, orbits = record
-        return (number & M32) | (first & M32) << 32, orbits & M32
+        number, first, orbits = record[:3]
+        raised = int(record[3]) if len(record) > 3 else 0
+        return (number & M32) | (first & M32) << 32, orbits & M32 | raised << 32
 
     def _record_first_alone(self, a, v, resp, data, where):
         self._settle_head(a, lambda record: self._record_values(record)[0] == data)
@@ -2732,6 +2787,9 @@ class Model:
             if reg.name == "MON_STATUS":
                 self._check_mon_status(r)
                 continue
+            if reg.name in ("HOT_FLAG", "HOT_MASK"):
+                self.hot.check_read(r, reg)
+                continue
             c = (r["time"] - self.t0) // PHASES if r["time"] >= self.t0 else -1
             if c < 0:
                 continue
@@ -2919,6 +2977,20 @@ COVER_GOALS = {
                             "readout_queue_full": 3},
     "sa_slave_lock_l1a": {"upstream_locks": 1, "upstream_dropped": 1, "records": 2,
                           "records_window_2": 2},
+    # HOT-ITEM RULE
+    "hot_trip": {"hot_trips": 5, "hot_raised_blocks": 2, "hot_raised_tbp": 100,
+                 "hot_records_raised": 2, "mon_mask_beats_nonzero": 2, "hot_reads_checked": 40,
+                 "hot_flag_reads_nonzero": 10, "hot_mask_reads_nonzero": 2,
+                 "status_exact_bit_10": 1, "irq_high_cycles": 100},
+    "hot_threshold_max": {"hot_trips_threshold_max": 1, "hot_counts_saturated": 1,
+                          "hot_raised_blocks": 1},
+    "hot_orbit_errors": {"hot_dropped_early": 2, "hot_dropped_missing": 2,
+                         "hot_dropped_relock": 2, "hot_commits": 4, "hot_flag_reads_nonzero": 3},
+    "hot_commit_clear": {"hot_commit_meets_clear": 2, "hot_trips": 8, "hot_raised_blocks": 1},
+    "hot_menu": {"hot_menu_clears_with_flags": 1, "hot_dropped_menu": 2,
+                 "hot_raised_blocks": 2, "hot_mask_reads_nonzero": 2},
+    "hot_windows": {"hot_flags_with_rule_disabled": 1, "hot_windows_judged": 3,
+                    "hot_raised_blocks": 1},
     "gate_level": {"boundaries": 3, "crossings_compared": 3000, "table_writes": 1000, "l1a": 40,
                    "records": 30, "veto_source_0": 10, "veto_source_2": 10, "veto_source_3": 10,
                    "mon_closed_beats": 1500, "mon_packed_beats": 6144, "factor_checks": 1},

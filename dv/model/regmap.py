@@ -16,6 +16,9 @@ GRP_PRESCALE = 4
 GRP_BUNCH_GROUP = 5
 GRP_HISTOGRAM = 6
 REGISTER_GROUPS = (GRP_REGS, GRP_PRESCALE, GRP_HISTOGRAM)
+MENU_GROUPS = (1 << GRP_TERM_SELECT | 1 << GRP_TERM_TABLE | 1 << GRP_ITEM | 1 << GRP_PRESCALE
+               | 1 << GRP_BUNCH_GROUP)
+ONE_COPY = None  # group of a table with a single copy and no bank
 
 # REGISTER KINDS
 RO = "RO"
@@ -51,8 +54,8 @@ def _build_registers(build):
 
     add("ID", 0x000, RO, 0xFFFFFFFF, ID_VALUE)
     add("BUILD", 0x004, RO, 0xFFFFFFFF, build.build_value)
-    add("STATUS", 0x008, W1C, 0x3FF)
-    add("IRQ_MASK", 0x00C, RW, 0x3FF)
+    add("STATUS", 0x008, W1C, 0x7FF)
+    add("IRQ_MASK", 0x00C, RW, 0x7FF)
     add("SCRATCH", 0x010, RW, 0xFFFFFFFF)
     add("TIM_CTRL", 0x100, RW, 0xF, 3)
     add("TIM_STATUS", 0x104, RO, 0x7)
@@ -128,7 +131,16 @@ def _build_registers(build):
         add("SA_UP_DROPPED", 0xC14, RO, 0xFFFFFFFF, table_path=True)
         add("SA_PATTERN_CTRL", 0xC20, SHADOW, 0xFF03, table_path=True)
         add("SA_PATTERN_RANGE", 0xC24, SHADOW, 0x1FF0FFF, table_path=True)
+    add("HOT_CTRL", 0xD00, SHADOW, 0xFFF1, group=GRP_PRESCALE)
+    for w in range(hot_words(build.items, 32)):
+        bits = (1 << min(32, build.items - 32 * w)) - 1
+        add("HOT_FLAG", 0xD80 + 4 * w, W1C, bits, index=w)
+        add("HOT_MASK", 0xE00 + 4 * w, RO, bits, index=w)
     return regs
+
+
+def hot_words(items, width):
+    return (items + width - 1) // width
 
 
 # TABLES
@@ -153,6 +165,7 @@ def _build_tables(build):
         TableSpec("ITEM_PRESCALE", 0x34000, build.items, 0xFFFFFFFF, GRP_PRESCALE),
         TableSpec("ITEM_PSMODE", 0x35000, build.items, 0x1, GRP_PRESCALE),
         TableSpec("ITEM_CUT", 0x36000, build.items, 0x1FFFFFF, GRP_PRESCALE, readonly=True),
+        TableSpec("HOT_THRESH", 0x37000, build.items, 0xFFFF, ONE_COPY),
         TableSpec("BUNCH_GROUP", 0x40000, build.orbit, 0xFFFF, GRP_BUNCH_GROUP),
     ]
     if build.standalone:
@@ -186,8 +199,8 @@ class Build:
         self.reg_by_name = {(r.name, r.index): r.addr for r in self.registers}
         self.tables = _build_tables(self)
         self.table_by_name = {t.name: t for t in self.tables}
-        self.table_groups = tuple(sorted(set(t.group for t in self.tables
-                                             if t.name != "ITEM_CUT")))
+        banked = [t for t in self.tables if t.name != "ITEM_CUT" and t.group is not ONE_COPY]
+        self.table_groups = tuple(sorted(set(t.group for t in banked)))
 
     def reg_addr(self, name, index=None):
         return self.reg_by_name[(name, index)]
@@ -257,11 +270,13 @@ class Banks:
 
     def core_reset(self):
         self.active = {g: 0 for g in self.build.table_groups}
-        for name in ("ITEM_ENABLE", "ITEM_PRESCALE"):
+        for name in ("ITEM_ENABLE", "ITEM_PRESCALE", "HOT_THRESH"):
             self.data[name][:] = 0
             self.known[name][:] = True
 
     def shadow(self, group):
+        if group is ONE_COPY:
+            return 0
         return 1 - self.active[group]
 
     def write(self, spec, entry, value):
@@ -271,6 +286,9 @@ class Banks:
 
     def forget(self, spec, entry):
         self.known[spec.name][:, entry] = False
+
+    def one_copy(self, name):
+        return self.data[name][0].copy()
 
     def read(self, spec, entry):
         if spec.name == "ITEM_CUT":

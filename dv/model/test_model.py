@@ -18,7 +18,6 @@ atexit.register(shutil.rmtree, SCRATCH, True)
 
 RESET_END = 20
 T0 = 25
-FIRST_NUMBER = ORBIT - 40  # crossing number of the clock recovery at the phase lock
 
 
 class Bench:
@@ -26,9 +25,12 @@ class Bench:
 
     sizes = rm.CENTRAL
 
-    def __init__(self, orbits=3, first_number=FIRST_NUMBER):
+    def __init__(self, orbits=3, first_number=None):
+        self.orbit = self.sizes.orbit
+        if first_number is None:
+            first_number = self.orbit - 40
         self.first_number = first_number
-        self.crossings = (ORBIT - first_number) + orbits * ORBIT
+        self.crossings = (self.orbit - first_number) + orbits * self.orbit
         self.lines = ["RST 0 0", "RST %d 1" % RESET_END, "REFRST 0 0", "REFRST %d 1" % RESET_END,
                       "B 0 0", "C 0 0"]
         self.missing_pulse = set()
@@ -51,18 +53,18 @@ class Bench:
         return T0 + 10 * k + phase
 
     def lock_crossing(self):
-        return ORBIT - self.first_number
+        return self.orbit - self.first_number
 
     def event_crossing(self, orbit, number):
-        return self.lock_crossing() + orbit * ORBIT + number
+        return self.lock_crossing() + orbit * self.orbit + number
 
     # HOST
     def in_hold_window(self, cycle):
         k = (cycle - T0) // 10
         if k < self.lock_crossing():
             return False
-        x = (k - self.lock_crossing()) % ORBIT
-        return x >= ORBIT - 4 or x <= 5
+        x = (k - self.lock_crossing()) % self.orbit
+        return x >= self.orbit - 4 or x <= 5
 
     def write(self, addr, data, at=None, strb=0xF, resp=0, issue=None):
         time = at if at is not None else self.host_time
@@ -105,7 +107,7 @@ class Bench:
         self.table("ITEM_PSMODE", item, det)
 
     def all_bunch_groups(self, word_of):
-        for n in range(ORBIT):
+        for n in range(self.orbit):
             self.table("BUNCH_GROUP", n, word_of(n))
 
     def swap(self, groups=0x7F):
@@ -134,10 +136,10 @@ class Bench:
                     continue
                 if data is None:
                     continue
-                tag = (xb + 1 + self.delay[p] + self.tag_offset[p] + tag_delta) % ORBIT
+                tag = (xb + 1 + self.delay[p] + self.tag_offset[p] + tag_delta) % self.orbit
                 par = (bin(data).count("1") + bin(tag).count("1") + parity_flip) & 1
                 lines.append("I %d %d %08x %03x %d" % (tp + phase, p, data, tag, par))
-            xb = (xb + 1) % ORBIT
+            xb = (xb + 1) % self.orbit
         lines.extend(self.extra_lines(xb))
         lines.append("END %d" % self.cycle(self.crossings))
         lines.sort(key=lambda s: int(s.split()[1]))
@@ -834,8 +836,8 @@ class ModelTests(unittest.TestCase):
         self.assertTrue(known.all())
         self.assertEqual(bins[1].tolist(), [1] * ORBIT)
         self.assertEqual(int(bins.sum()), ORBIT)
-        self.assertEqual(model.records[0][1], (0, 0, 1))
-        self.assertEqual(model.records[1][1], (1, 1, 1))
+        self.assertEqual(model.records[0][1], (0, 0, 1, False))
+        self.assertEqual(model.records[1][1], (1, 1, 1, False))
 
     def test_factor_tolerance(self):
         self.assertIsNone(gm.factor_tolerance(0.5, 99))
@@ -874,7 +876,7 @@ class StandaloneBench(Bench):
 
     sizes = rm.STANDALONE
 
-    def __init__(self, orbits=3, first_number=FIRST_NUMBER):
+    def __init__(self, orbits=3, first_number=None):
         super().__init__(orbits, first_number)
         self.upstream = {}  # crossing -> [(phase, data)]
 
@@ -1252,6 +1254,231 @@ class StandaloneTests(unittest.TestCase):
         m, _, _ = run_model(b, extra=busy_out_lines(changes[:-1] + [(relock + 1, 0)]))
         self.assertEqual(len(m.mismatches), 1)
 
+
+# HOT-ITEM RULE
+import gctp_hot as gh  # noqa: E402
+
+SMALL = rm.CENTRAL_PNR
+EMPTY = range(100, 200)  # crossings of the empty group (group 1), outside group 0
+
+
+class SmallBench(Bench):
+    """The central core at the layout size: a 256-crossing orbit and 64 items."""
+
+    sizes = SMALL
+
+    def head_lines(self):
+        return ["BUILD central_pnr"]
+
+
+def hot_ctrl(enable=1, group=1, shift=2, window=0):
+    return enable | group << 4 | shift << 8 | window << 12
+
+
+def hot_bench(orbits, items, ctrl, thresholds, extra=None, word_of=None):
+    """Items (item, input bit, prescale, deterministic) in group 0, the empty group 1 on EMPTY.
+    The set-up takes more than an orbit at this size, so the bench notes in `block1` the orbit
+    at which the swap opens block 1, and releases block 0 in it."""
+    b = SmallBench(orbits=orbits)
+    b.all_bunch_groups(word_of or (lambda n: 2 if n in EMPTY else 1))
+    for n, (item, bit, prescale, det) in enumerate(items):
+        b.simple_item(item, n, bit, 0, prescale=prescale, det=det)
+    for lane in range(SMALL.lanes):
+        b.reg("PS_SEED", 1000 + lane, index=lane)
+    b.reg("HOT_CTRL", ctrl)
+    for item, value in thresholds.items():
+        b.table("HOT_THRESH", item, value)
+    if extra:
+        extra(b)
+    b.swap()
+    k = (b.host_time - T0) // 10 - b.lock_crossing()
+    b.block1 = k // b.orbit + (1 if k % b.orbit < b.orbit - 10 else 2)
+    b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(b.block1, 20)))
+    return b
+
+
+def fire(b, orbit, numbers, bits):
+    for n in numbers:
+        k = b.event_crossing(orbit, n)
+        old = b.words.get((k, 0), (0, 3, 0, 0))[0]
+        b.word(k, 0, old | bits)
+
+
+def commit_cycle(b, window_orbit):
+    """Phase 0 of crossing c + 2, c the first event after the orbit following a 1-orbit window."""
+    return b.cycle(b.event_crossing(window_orbit + 2, 2))
+
+
+def close_in(b, orbit):
+    b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(orbit, 40)))
+
+
+class HotRuleTests(unittest.TestCase):
+    def test_raise_of_the_prescale_and_cut(self):
+        q, c = gh.raised([0, 100, 256, 384, 3 << 24, (1 << 17) - 1, 1 << 17], 15)
+        self.assertEqual(q.tolist(), [0, 1 << 23, 1 << 23, 384 << 15, (1 << 32) - 1,
+                                      (1 << 32) - (1 << 15), (1 << 32) - 1])
+        self.assertEqual(c.tolist(), [0, 512, 512, ((1 << 32) // 384) >> 15, 1, 1, 1])
+        for value, shift in ((100, 1), (384, 3), (1000, 7), (65535, 15)):
+            q, c = gh.raised([value], shift)
+            self.assertEqual(int(c[0]), (1 << 32) // int(q[0]))
+        self.assertEqual(gh.settings(0x0000)[2], 1)  # a shift of 0 acts as 1
+        self.assertEqual(gh.settings(hot_ctrl(1, 3, 15, 9)), (1, 3, 15, 9))
+
+    def trip_bench(self, clear_after=None):
+        """Item 5 fires 50 times in the empty group of the window W (the first orbit of block 1)
+        and trips at 50; item 6 fires 49 times and does not. Items 7 (Q = 0), 8 (Q = 100) and 9
+        (random, P = 2) trip too. Block 2 starts three orbits after W."""
+        items = [(5, 0, 256, 1), (6, 1, 256, 1), (7, 2, 0, 1), (8, 3, 100, 1), (9, 4, 512, 0)]
+        thresholds = {5: 50, 6: 50, 7: 1, 8: 1, 9: 1}
+        b = hot_bench(10, items, hot_ctrl(shift=2), thresholds)
+        w = b.block1
+        fire(b, w, range(100, 150), 1 | 4 | 8 | 16)
+        fire(b, w, range(100, 149), 2)
+        fire(b, w + 3, range(20, 40), 1 | 2 | 4 | 8 | 16)
+        close_in(b, w + 2)
+        if clear_after is not None:
+            b.write(SMALL.reg_addr("HOT_FLAG", 0), 1 << 5, at=commit_cycle(b, w) + clear_after)
+        return b
+
+    def test_trip_commit_and_raise(self):
+        b = self.trip_bench()
+        w = b.block1
+        tc = commit_cycle(b, w)
+        tripped = 1 << 5 | 1 << 7 | 1 << 8 | 1 << 9
+        flag = SMALL.reg_addr("HOT_FLAG", 0)
+        mask = SMALL.reg_addr("HOT_MASK", 0)
+        b.read(flag, 0, at=tc - 4)
+        b.read(flag, tripped, at=tc + 4)
+        b.read(mask, 0, at=b.cycle(b.event_crossing(w + 3, 1)))
+        b.read(mask, tripped, at=b.cycle(b.event_crossing(w + 3, 10)))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.cover["hot_trips"], 4)
+        self.assertEqual(m.hot.block_masks, [0, 0, tripped])
+        self.assertEqual(m.hot.flag_values[m.hot.flag_times.index(tc)], tripped)
+        self.assertEqual(gm.Model._state_at(m.status_timelines[gm.ST_HOT_ITEM], tc), 0)
+        self.assertEqual(gm.Model._state_at(m.status_timelines[gm.ST_HOT_ITEM], tc + 1), 1)
+        block2 = np.arange(b.event_crossing(w + 3, 0), b.event_crossing(w + 4, 0))
+        self.assertEqual(m.blocks[2].start, block2[0])
+        taps = m.tap[block2].sum(axis=0)
+        # Q' = 1,024 for items 5 and 8 (Q < 256 acts as 256): 5 of 20; item 7 stays off
+        self.assertEqual(taps[5], 5)
+        self.assertEqual(taps[8], 5)
+        self.assertEqual(taps[7], 0)
+        self.assertEqual(taps[6], 20)
+        # item 9, random at P = 2, raised: cut 2^21 instead of 2^23, drawn from lane 1, slot 1
+        y = 1001
+        accept = {}
+        for e in range(m.blocks[1].start, block2[-1] + 1):
+            for slot in range(8):
+                y = gm.xorshift(y)
+                if slot == 1:
+                    accept[e] = (y >> 8) < (1 << 21 if e >= block2[0] else 1 << 23)
+        expect = [e - block2[0] for e in block2 if m.tbp[e, 9] and accept[e]]
+        self.assertEqual(np.nonzero(m.tap[block2, 9])[0].tolist(), expect)
+        # a read that disagrees is reported
+        b.read(flag, 0, at=tc + 40)
+        m, _, _ = run_model(b)
+        self.assertEqual(len(errors(m)), 1, errors(m))
+
+    def test_commit_meets_clear(self):
+        for shift, raised_expected in ((0, True), (-1, True), (1, False)):
+            b = self.trip_bench(clear_after=shift)
+            m, _, _ = run_model(b)
+            self.assertEqual(errors(m), [])
+            self.assertEqual(bool(m.hot.block_masks[2] >> 5 & 1), raised_expected, shift)
+            self.assertEqual(m.cover.get("hot_commit_meets_clear", 0), int(shift == 0))
+            taps = m.tap[m.blocks[2].start:m.blocks[2].start + b.orbit, 5].sum()
+            self.assertEqual(taps, 5 if raised_expected else 20)
+
+    def drop_bench(self, window=0, relock=False):
+        b = hot_bench(9, [(5, 0, 256, 1)], hot_ctrl(window=window), {5: 10},
+                      extra=(lambda b: b.reg("TIM_CTRL", 1)) if relock else None)
+        for orbit in range(b.block1, 9):
+            fire(b, orbit, range(100, 120), 1)
+        return b
+
+    def test_orbit_errors_drop_the_window(self):
+        b = self.drop_bench()
+        w = b.block1
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual([t for t, _ in m.hot.commits], [commit_cycle(b, n) for n in range(w, 7)])
+        # an early pulse in orbit w + 1 drops the windows of orbits w (in F) and w + 1
+        b = self.drop_bench()
+        b.extra_pulse.add(b.event_crossing(w + 1, 130))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual([t for t, _ in m.hot.commits],
+                         [commit_cycle(b, n) for n in range(w + 2, 7)])
+        self.assertEqual(m.cover["hot_dropped_early"], 2)
+        # a missing pulse at crossing 0 of orbit w + 2 drops the windows of orbits w + 1 and w + 2
+        b = self.drop_bench()
+        b.missing_pulse.add(b.event_crossing(w + 2, 0))
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual([t for t, _ in m.hot.commits],
+                         [commit_cycle(b, n) for n in [w] + list(range(w + 3, 7))])
+        self.assertEqual(m.cover["hot_dropped_missing"], 2)
+
+    def test_relock_inside_a_window_drops_it(self):
+        # 2-orbit windows start at even orbits; a re-lock 100 crossings early starts the second
+        # orbit of a window, and the window and the one it then runs into are dropped.
+        b = self.drop_bench(window=1, relock=True)
+        w = b.block1 + b.block1 % 2
+        relock = b.event_crossing(w + 1, 0) - 100
+        for k in range(relock, b.crossings, b.orbit):
+            b.extra_pulse.add(k)
+            b.missing_pulse.add(k + 100)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        self.assertEqual(m.cover["relocks"], 1)
+        self.assertEqual(m.cover["hot_dropped_relock"], 1)
+        self.assertEqual([t for t, _ in m.hot.commits],
+                         [b.cycle(b.event_crossing(n, 2) - 100) for n in (w + 5, w + 7)])
+
+    def test_new_menu_clears_flags_and_drops_windows(self):
+        b = hot_bench(10, [(5, 0, 256, 1)], hot_ctrl(), {5: 10})
+        w = b.block1
+        for orbit in range(w, 9):
+            fire(b, orbit, range(100, 120), 1)
+        # the same item again in the other bank, so it stays noisy after the swap
+        b.host_time = b.cycle(b.event_crossing(w + 1, 10))
+        b.simple_item(5, 0, 0, 0, prescale=256, det=1)
+        b.reg("LB_ARM", 1 << rm.GRP_ITEM, at=b.cycle(b.event_crossing(w + 2, 60)))
+        close_in(b, w + 2)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        c0 = b.event_crossing(w + 3, 0)
+        self.assertEqual(m.blocks[2].start, c0)
+        self.assertTrue(m.blocks[2].menu)
+        self.assertEqual(m.hot.block_masks[2], 0)
+        # W commits; W + 1 is due at c0 + 2 and dropped, W + 2 ended before c0
+        self.assertEqual([t for t, _ in m.hot.commits],
+                         [commit_cycle(b, n) for n in [w] + list(range(w + 3, 8))])
+        changes = [(t, v) for t, v in zip(m.hot.flag_times, m.hot.flag_values)]
+        changes = [c for n, c in enumerate(changes) if n == 0 or c[1] != changes[n - 1][1]]
+        self.assertEqual(changes[:4], [(m.seg.start, 0), (commit_cycle(b, w), 1 << 5),
+                                       (b.cycle(c0 + 2), 0), (commit_cycle(b, w + 3), 1 << 5)])
+        self.assertEqual(m.cover["hot_menu_clears_with_flags"], 1)
+        self.assertEqual(m.cover["hot_dropped_menu"], 2)
+
+    def test_threshold_65535_trips_and_the_count_saturates(self):
+        # 2^8 orbits of 256 events: windows start at orbits 0 and 256, and the first one holds
+        # the menu swap, so the window of orbits 256 to 511 is the first judged.
+        b = hot_bench(514, [(5, 0, 256, 1), (6, 1, 256, 1)], hot_ctrl(window=8),
+                      {5: 65535, 6: 65535}, word_of=lambda n: 3)
+        first = b.event_crossing(256, 0)
+        for k in range(first, b.event_crossing(512, 0)):
+            b.word(k, 0, 1 if k in (first + 7, first + 300) else 3)
+        m, _, _ = run_model(b)
+        self.assertEqual(errors(m), [])
+        # item 5 counts 65,536 events and stops at 65,535; item 6 misses two and reaches 65,534
+        self.assertEqual([t for t, _ in m.hot.commits], [b.cycle(b.event_crossing(513, 2))])
+        self.assertEqual(m.hot.commits[0][1], 1 << 5)
+        self.assertEqual(m.cover["hot_counts_saturated"], 1)
+        self.assertEqual(m.cover["hot_trips_threshold_max"], 1)
 
 if __name__ == "__main__":
     outcome = unittest.main(exit=False).result

@@ -952,7 +952,9 @@ module tb;
   `include "tb_periphery.svh"
   `include "tb_release.svh"
 `endif
+`ifndef GCTP_HOT_BUILD
   `include "tb_gate_level.svh"
+`endif
 
   // MAIN
   initial begin
@@ -983,4 +985,9 @@ module tb;
     join_any
     finish();
   end
+
+  // Scenarios registered after the main block, so that the random state the main block starts
+  // from stays that of the scenarios above.
+  `include "tb_hot_items.svh"
+  `include "tb_hot_random.svh"
 endmodule

@@ -1023,6 +1023,7 @@ task automatic count_random_reconfig();
   push_groups(groups);
   if (groups & GrpHistogram) push_hist_sel();
   issue($urandom_range(1, 0), $urandom_range(1, 0));
+  hot_random_settings();
   host.write(RegLbArm, groups);
 endtask
 
@@ -1037,6 +1038,7 @@ task automatic scenario_count_random();
   for (int c = 8; c < Channels; c++) hist_sel[c] = random_hist_select();
   lumi_channels();
   bring_up_preloaded();
+  hot_random_settings(1);
   count_load(GrpAll, 0);
   host.write(RegLbOrbits, $urandom_range(10, 2));
   host.write(RegLbCtrl, 1);
@@ -1069,6 +1071,7 @@ task automatic scenario_count_random();
             2: if ($urandom_range(2, 0) == 0) host.write(RegLbCmd, 1);
             default: poll_open_set(300, 0, Counters + 8);
           endcase
+          hot_random_access();
         end
       end
     join_any

@@ -441,6 +441,7 @@ task automatic sa_count_reconfig();
   if (groups & GrpRegs) push_pattern();
   if (groups & GrpHistogram) push_hist_sel();
   issue($urandom_range(1, 0), $urandom_range(1, 0));
+  hot_random_settings();
   host.write(RegLbArm, groups);
 endtask
 
@@ -457,6 +458,7 @@ task automatic scenario_sa_count_random();
   lumi_channels();
   sa_bring_up_preloaded();
   sa_start_beam();
+  hot_random_settings(1);
   sa_count_first_load();
   host.write(RegLbOrbits, block_orbits());
   host.write(RegLbCtrl, 1);
@@ -485,6 +487,7 @@ task automatic scenario_sa_count_random();
             2: if ($urandom_range(2, 0) == 0) host.write(RegLbCmd, 1);
             default: poll_open_set(300, 0, Counters + 8);
           endcase
+          hot_random_access();
         end
       end
     join_any
