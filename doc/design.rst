@@ -108,20 +108,65 @@ stage where it first works on the first event of a block with REGS set in ``blk_
 window keeps every shadow stable from crossing ORBIT-4 to crossing 5 of the new orbit, which covers
 every such load. The window leaves crossings 6 to ORBIT-5 free, two crossings in the formal build.
 
+Register block
+--------------
+
+``gctp_regs`` serves one AXI4-Lite access at a time. ``gctp_regs_axil`` buffers the channels and picks
+the next access (a write first when a write and a read wait in the same cycle). ``gctp_regs_decode``
+registers the decode of the address in the cycle the access starts, and the access is carried out
+in the cycle after. A register write takes effect at the end of that cycle unless the hold window
+holds it, so ``BVALID`` rises two cycles after the start at the earliest. The registers sit in one
+module per group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - registers
+   * - ``gctp_regs_file``
+     - ``ID``, ``BUILD``, ``STATUS``, ``IRQ_MASK``, ``SCRATCH``, and the read multiplexer
+   * - ``gctp_regs_timing``
+     - timing generator, ECR and L1ID, luminosity-block registers
+   * - ``gctp_regs_periphery``
+     - aligner errors, on-demand busy, readout status, frequency meter, busy monitor, monitoring
+       status
+   * - ``gctp_regs_shadow``
+     - shadow copies of the S registers, ``HIST_SEL`` and ``HOT_CTRL``
+
+Each group answers a read of another group's register with zero, so the read multiplexer is an OR
+of the group words. The register numbers that the decode hands to the groups are in
+``gctp_regs_map.vh``. ``STATUS`` takes each event pulse at the end of its cycle, so a status bit is
+set from the cycle after the pulse. ``ev_hot_item`` is high in the first cycle in which the flags
+hold the committed value, so ``STATUS.hot_item`` holds 1 from the cycle after it.
+
 Host table bus
 --------------
 
 ``gctp_regs`` decodes table addresses and drives one ``host_valid`` bit per owning unit, with the
 shared ``host_write``, ``host_addr`` (byte address bits 19 to 2) and ``host_wdata``. The unit performs
 the access in its host phases and answers with a one-cycle ``host_ack``, with ``host_err`` and
-``host_rdata`` valid in the same cycle. ``host_valid`` stays high until the ack and is low in the cycle
-after it. ``gctp_regs`` starts no table access while ``host_hold`` is high.
+``host_rdata`` valid in the same cycle. ``host_valid`` rises in the cycle after ``gctp_regs``
+starts the bus access, stays high until the ack and is low in the cycle after it. ``gctp_regs``
+starts no table access while ``host_hold`` is high.
+
+For every unit, ``BVALID`` of a write or ``RVALID`` of a read first rises in the cycle after the
+``host_ack``. A register that a unit serves therefore takes a write at the clock edge that ends the
+ack cycle, so it holds the new value in the cycle ``BVALID`` first rises. ``host_rdata`` in the ack
+cycle must be the value that the register holds in that cycle, which is the cycle before ``RVALID``
+first rises.
 
 ``PS_SEED`` (0x00600 to 0x007FF) is a register that the prescaler serves over this bus, so a read of
 it is never held. A write to it is checked against the window in the cycle before ``BVALID``
 rises, as for any register, and that cycle comes three cycles after the bus access starts.
 ``gctp_regs`` therefore starts such a write only in phases 1 to 6, where ``host_hold`` cannot change
 before that cycle, and takes ``phase`` from the timing unit for this.
+
+``HOT_FLAG`` and ``HOT_MASK`` (0x00D80 to 0x00E7F) are registers that the hot-item unit serves over
+this bus, and no access to them is held. Their writes reach the unit with the bytes that ``WSTRB``
+disables set to zero, so a write of 1 to clear honours ``WSTRB``. With an ack in cycle A, a
+``HOT_FLAG`` clear is applied at the edge that ends A, so the flag reads as cleared from the cycle
+``BVALID`` first rises, and a commit at that same edge wins over it. ``HOT_THRESH`` accesses are
+table accesses and wait out the window.
 
 .. list-table::
    :header-rows: 1
@@ -136,6 +181,8 @@ before that cycle, and takes ``phase`` from the timing unit for this.
      - 0x33000 to 0x33FFF
    * - ``gctp_prescaler``
      - 0x34000 to 0x36FFF, 0x00600 to 0x007FF
+   * - ``gctp_hot_items``
+     - 0x37000 to 0x37FFF, 0x00D80 to 0x00E7F
 
 The stand-alone build has a second bus of the same kind, ``sa_host_*``, with one valid bit for
 ``gctp_slave_if`` (the registers 0x00C00 to 0x00CFF, served on the table path, so they wait out the
@@ -144,7 +191,8 @@ block decodes them only when its ``SA_HOSTS`` parameter is set; in the central b
 unmapped.
 
 A unit answers ``host_err`` for an address in its range that the build does not have (an item or
-term beyond the parameters, a crossing beyond the orbit) and for a write to ``ITEM_CUT``.
+term beyond the parameters, a crossing beyond the orbit) and for a write to ``ITEM_CUT`` or
+``HOT_MASK``.
 
 Storage
 -------
@@ -187,6 +235,191 @@ crossings that are not events.
 
 A unit follows the block parity of each input itself: the TBP and TAP streams carry
 ``*_blk_first``, ``dec_blk_first`` marks event c-2, and ``blk_parity`` belongs to event c.
+
+Prescaler
+---------
+
+``gctp_prescaler`` takes the TBP stream and gives the TAP stream three cycles behind it. Lane l
+holds the tables, accumulators and random state of the eight items s·L + l and handles one slot per
+beat in three stages:
+
+- input stage: the beat is registered, and the bank bit flips on the slot-0 beat of the first event
+  of a block with PRESCALE in ``blk_swap``;
+- read stage: the prescale, cut and mode of the slot are read from the flop tables at
+  {bank, slot}, the lane's random state is stepped, and the accumulator of the slot is read and 256
+  added;
+- decision stage: the accumulator sum is compared with Q and the random number with C, and the TAP
+  bit is registered.
+
+For the hot-item rule the prescaler takes these signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``hot_mask_next[ITEMS-1:0]``
+     - ``gctp_hot_items``
+     - mask of raised items for the next block, latched at the boundary decision, bit s·L + l for
+       slot s of lane l
+   * - ``cfg_hot_shift[3:0]``
+     - ``gctp_regs``
+     - shadow ``HOT_CTRL.shift``
+
+Each lane keeps an active mask of eight bits, one per slot. On every beat of the first event of a
+block (``tbp_blk_first``) the bit of the beat's slot is loaded from ``hot_mask_next`` as the beat
+enters the input stage. So the mask changes only on the first event of a block, and
+``hot_mask_next`` needs to hold only until that event's slot-7 beat. When the loaded bit differs
+from the old one, the accumulator of that slot restarts exactly as at a PRESCALE swap: the read
+stage reads it as zero and the decision stage clears it when no TBP updates it. The active shift is
+loaded from ``cfg_hot_shift`` with the bank flip, and a shift of 0 is stored as 1.
+
+For a beat of a raised item the read stage registers Q' and C' in place of Q and C. Q, or 256 when
+Q is below 256, is shifted left by k, and the stored cut is shifted right by k. The product
+saturates (Q' = 2^32 - 1, C' = 1) when Q has a bit set in its top k bits, which Q below 256 never
+has. The flag for Q below 256 (every TBP accepted) is cleared for a raised item, and the flag for
+Q = 0 is taken from the stored Q, so a disabled item stays disabled. The decision stage compares
+the registered values as before, so it gains no logic level, and the TAP latency stays three cycles.
+The raise adds a 32-bit and a 25-bit shifter to each lane's read stage.
+
+The decision stage forms the new accumulator from the low byte of the sum minus Q, which holds only
+while the accumulator stays below Q. The restart at a change of the mask bit keeps this true when Q'
+falls back to Q, and a new shift comes only with a PRESCALE swap, which restarts every accumulator.
+
+Host reads of ``ITEM_PRESCALE`` and ``ITEM_CUT`` go through the same read-stage registers in a
+cycle without a beat. No raise applies in such a cycle, so they show the shadow values.
+
+Hot-item unit
+-------------
+
+``gctp_hot_items`` keeps the hot-item counts, thresholds, candidates and flags, judges and commits
+the windows, and holds the three masks of raised items. Lane l keeps the eight items s·L + l in flop
+arrays indexed by slot: a 16-bit count, a 16-bit threshold, the candidate of the last judged window
+and the candidate waiting for its commit. It has one saturating incrementer and one comparator,
+used once per beat. Flags and masks are ITEMS-bit registers in item order, bit s·L + l for slot s of
+lane l, so 32 flags of one ``HOT_FLAG`` word are 32 adjacent bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``phase``, ``phase_locked``, ``xing_valid``, ``xing_bcid``, ``orbit_number``, ``blk_first``,
+       ``blk_decided``, ``blk_swap``, ``dec_orbit_busy``
+     - in
+     - schedule from ``gctp_timing``
+   * - ``cfg_hot_enable``, ``cfg_hot_group[3:0]``, ``cfg_hot_window[3:0]``
+     - in
+     - shadow ``HOT_CTRL`` from ``gctp_regs``
+   * - ``host_valid``, ``host_write``, ``host_addr[17:0]``, ``host_wdata[31:0]``, ``host_ack``,
+       ``host_err``, ``host_rdata[31:0]``
+     - in, out
+     - host table bus, unit ``GCTP_HOST_HOT``
+   * - ``item_valid``, ``item_slot[2:0]``, ``item_bits[ITEMS/8-1:0]``, ``item_blk_first``
+     - in
+     - item stream of ``gctp_matrix``
+   * - ``item_bg_bits[15:0]``
+     - in
+     - from ``gctp_bunch_group``: the group word of the event of the item beat in the same cycle,
+       the word that the TBP of that beat is formed with
+   * - ``hot_mask_next[ITEMS-1:0]``
+     - out
+     - mask of the next block, to the prescaler
+   * - ``hot_mask_closed[ITEMS-1:0]``
+     - out
+     - mask of the block of the closed set, to the monitoring port
+   * - ``st_lb_closed_raised``
+     - out
+     - OR of the current mask, which is the mask of the closing block when ``ev_block_closed`` is
+       high
+   * - ``ev_hot_item``
+     - out
+     - one cycle: a commit set a flag that read 0
+
+The unit keeps its own active copies of the enable, the group G and the window m. The enable and m
+are loaded at the edge that ends phase 1 of the first crossing of a block with PRESCALE in
+``blk_swap``. G is loaded with the slot-0 beat of the first event of such a block, and that beat
+already uses the new G, because the beats of the event before it run until phase 5 of the same
+crossing.
+
+Events are tracked in local crossings. In phase 2 of local crossing n the unit takes, for event n,
+``xing_valid``, whether ``xing_bcid`` is 0 (an orbit start), whether the event starts a window
+(orbit start and ``orbit_number`` modulo 2^m equal to 0), ``blk_first``, and whether ``blk_swap``
+holds a menu group. A slot-0 beat in phases 6 to 9 of local crossing c belongs to event c, and one
+in phases 0 to 5 to event c-1, as in the bunch-group unit. The other slots follow with their event.
+
+Beat schedule of slot s of an event, with the beat in cycle t:
+
+- t: the source is ``item_bits`` AND bit G of ``item_bg_bits``, and it is registered with the
+  slot and the event's window start.
+- t+1: for an event (not before the crossing lock) the count of slot s is read with its threshold.
+  The count becomes the source when the event starts a window and the old count plus the source,
+  stopping at 65,535, otherwise. An event that starts a window also judges the window before it:
+  the candidate of slot s is set when the threshold is not 0 and the old count is at least the
+  threshold. Both are written at the edge that ends t+1.
+
+Window schedule, for event k (the event of local crossing c-1) in local crossing c:
+
+- phase 8: the plan is formed from event k and ``dec_orbit_busy`` of event c-2. An orbit-error busy
+  makes the window in progress and a waiting window unable to commit. If k is an orbit start, the
+  waiting window's following orbit ended with event k-1, and the window commits when nothing
+  dropped it and k is not the first event of a block that latched a menu group. If k starts a
+  window, the window that ended with event k-1 waits for its following orbit, unless it holds an
+  error, holds events of both blocks of a new menu, or k is itself the first event of a new menu.
+  The first event of a new menu that does not start a window marks the window in progress as never
+  committing.
+- edge at the end of phase 9: the effects of event k's plan land, so they are held from phase 0 of
+  local crossing k + 2. A commit sets the flag of every waiting candidate, a new menu clears every
+  flag, and at the first event of any block the current mask is loaded from the next mask and the
+  closed mask from the current one. ``ev_hot_item`` is set by the same edge when a commit sets a
+  flag that was 0, so it is high in phase 0 of k + 2.
+- The candidates judged on event k move to the waiting register at the end of local crossing
+  k + 2, after slot 7 of event k is judged. A commit in that same cycle (a following orbit of one
+  event, ended by a re-lock) takes the judged candidates directly.
+
+A window start one or two crossings after another one comes only from a re-lock, which is an error
+of the following orbit of the window between them. Such a start does not judge, because it would
+overwrite the candidates of the window before it ahead of their move to the waiting register.
+
+The next mask (``hot_mask_next``) is loaded at the edge that ends the cycle in which ``blk_decided``
+rises, phase 1 of the decision crossing. It takes the flags held in that cycle, ANDed with the
+active enable, or zero when ``blk_swap`` holds a menu group, and it holds until the next decision.
+The decision itself falls in phase 0, and the unit answers no ``HOT_FLAG`` write in phase 9 of
+crossing ORBIT-4 or phase 0 of crossing ORBIT-3, so no clear changes the flags in the two cycles
+between the decision and the load. Commits and menu clears fall in crossing 2, never near the
+decision.
+
+Host access, with ``host_valid`` first high in cycle V and the access decoded in V+1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - ack
+     - effect
+   * - address the build does not have, ``HOT_MASK`` write
+     - V+2, with ``host_err``
+     - none
+   * - ``HOT_THRESH`` write
+     - V+2
+     - threshold written at the edge that ends V+1
+   * - ``HOT_THRESH`` read
+     - the cycle after the first cycle from V+2 on with no beat in the count update, at most V+11
+     - threshold as written
+   * - ``HOT_FLAG`` or ``HOT_MASK`` read
+     - V+2, or V+3 when V+2 is phase 0
+     - the word held in the ack cycle, items 32w to 32w+31, zero above the last item
+   * - ``HOT_FLAG`` write
+     - V+2, delayed while the ack cycle would be phase 9 of crossing ORBIT-4 or phase 0 of crossing
+       ORBIT-3
+     - flags of the 1 bits cleared at the edge that ends the ack cycle, unless a commit sets them
+       at that edge
+
+Flags and masks change by hardware only at the edge that starts phase 0, so a read answered outside
+phase 0 shows the value of its ack cycle although its word is registered a cycle earlier. A core
+reset clears the counts, thresholds, candidates, flags, all three masks and the active copies.
 
 Counter engine
 --------------
@@ -290,6 +523,15 @@ from the boundary to the end of that drain an open-set group serves only the cyc
 and open-set prefetch stays off until the drain has ended. A read address is accepted only when no
 counter request is outstanding, so the first beat of a burst never waits behind a request of the
 burst before it.
+
+The raised mask of the closed set comes from the hot-item unit as ``hot_mask_closed[ITEMS-1:0]``
+(item i in bit i) and is served in the cycle its beat is formed, like a record beat, under the
+closed-set rule. ``ev_block_closed`` is raised in phase 0 of the first crossing c0 of the new
+block, and the hot-item unit switches ``hot_mask_closed`` in phase 0 of crossing c0 + 2. The
+counter engine changes over after that, and the closed set then stays unready until its drain
+ends, which takes longer than two crossings in every build. So a mask beat answered OKAY always
+belongs to the same block as the counter set. The record queue takes ``st_lb_closed_raised``
+with the other ``st_lb_closed_*`` values and returns it in bit 32 of the beat at 0x020008.
 
 Calibration arbiter
 -------------------
