@@ -317,3 +317,52 @@ rules that hold only at the two full sizes.
      - note
      - None in the RTL. The layout's equivalence check treats those values as free.
      - ``top_pnr_gate_level``, the layout's equivalence check
+
+
+Hot-item rule
+-------------
+
+The hot-item section of the plan was reviewed before it was specified, by a reviewer who read the
+requirements, the plan and the interface and design notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A change of the raise shift armed with REGS alone leaves deterministic accumulators
+       running: Q = 256 raised by 16 with A = 3,840, then a shift of 1, accepts 15 of the next 15
+       TBPs instead of 7.
+     - serious
+     - ``HOT_CTRL`` belongs to the PRESCALE group, whose swap restarts every accumulator.
+     - ``hot_menu`` (shift changes with a PRESCALE swap in deterministic mode), ``prescaler`` unit
+       test (random masks and shifts against its model)
+   * - Trips judged per slot as they happen reach a decision for slots 0 to 4 of event ORBIT - 5
+       but not for slots 5 to 7, so the mask is wrong for some items.
+     - serious
+     - A window is judged on its last event and committed all at once at an orbit end.
+     - ``hot_commit_clear`` (a trip in every slot on the window's last event), ``hot_items`` unit
+       test (trips in all eight slots at the last event of a window)
+   * - Around a re-lock the empty group is applied to misnumbered crossings, so filled bunches
+       land in the empty group for up to two orbits and every collision item trips.
+     - serious
+     - The candidates of a window are committed one orbit after it ends, and dropped when an orbit
+       error occurred in the window or in that orbit.
+     - ``hot_orbit_errors`` (an early pulse, a missing pulse and a re-lock, each inside a window
+       and inside the orbit after it), ``hot_items`` unit test, cover properties of the hot-item
+       checker for a drop by each error
+   * - A menu swap hands a raise to a new item at the same index: the old item trips again before
+       the decision and the luminosity item runs raised for a block.
+     - serious
+     - A decision that latches TERM_SELECT, TERM_TABLE, ITEM, PRESCALE or BUNCH_GROUP gives an
+       empty mask, clears flags and candidates, and the window in progress is not judged.
+     - ``hot_menu`` (a swap with flags set and the old item still noisy), ``hot_items`` unit test
+       (a menu clear with a commit due in the same cycle), proof ``hot mask_latched``
+       (``make formal``)
+   * - With a 16-bit saturating count and a strict compare, a threshold of 65,535 never trips.
+     - serious
+     - An item is a candidate when its count reaches the threshold.
+     - ``hot_threshold_max``, ``hot_items`` unit test (a window of 65,536 events)
