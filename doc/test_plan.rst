@@ -674,10 +674,12 @@ and none one below it, the raised prescale of deterministic and random items aga
 independent lane, a clear one cycle before, in and after the commit, each orbit error dropping its
 two windows, a re-lock inside a window of two orbits, a new menu, and a threshold of 65,535.
 
-The rule's cycle in some places is read from the specification as follows: a commit, a mask switch
-and a menu clear change ``HOT_FLAG`` and ``HOT_MASK`` from phase 0 of crossing 2, and a read that
-samples exactly that cycle may show either value; ``STATUS.hot_item`` is 1 from the cycle after
-the commit; the decision sees the flags as they stood before its cycle.
+The model takes the cycles of the specification: a commit, a mask switch and a menu clear change
+``HOT_FLAG`` and ``HOT_MASK`` from phase 0 of crossing 2, ``STATUS.hot_item`` is 1 from the cycle
+after the commit, and the decision sees the flags held in its cycle. For a read that samples
+exactly the cycle of a commit the model accepts either value. No such read occurs, because the
+control port never answers a ``HOT_FLAG`` or ``HOT_MASK`` read with ``RVALID`` in phase 1, so this
+leniency is not exercised.
 
 Cases closed in unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
