@@ -315,9 +315,11 @@ Tests
      - random configurations reloaded with random groups, ``LB_ORBITS`` drawn from 2 to 10 for
        every block, close commands, periodic and requested ECRs, random busy, on-demand busy, link
        errors, random ``HIST_SEL`` with one luminosity item per partition, ``RREADY`` held from 50 to
-       100 % per block, back-to-back open-set reads, background bursts. After each boundary the
-       closed set and the packed bins are read whole, the record is taken and the factors logged
-       before the release. Seeds 1 and 2
+       100 % per block, back-to-back open-set reads, background bursts, random hot-item settings
+       (``HOT_CTRL`` with windows of 1 to 4 orbits, thresholds low enough to trip, flag clears,
+       reads and closed-mask bursts; the luminosity items keep the rule off). After each boundary
+       the closed set and the packed bins are read whole, the record is taken and the factors
+       logged before the release. Seeds 1 and 2
      - 6 blocks read whole, 6 records, 16 factor pairs of which 12 with
        enough TAPs for the agreement check, 6 ECRs, 100 open-set beats, 50 unmapped or wrong-size
        beats, 3 refused writes
@@ -668,6 +670,27 @@ its raised TAPs show as L1As in the timing words.
        rule reads back cleared and trips again after the next crossing lock
      - flags set with the rule disabled, 3 judged windows, a raised block
 
+Beside these, ``sa_hot_slave`` runs the rule in the stand-alone build in slave mode: raised items
+take the upstream L1As (TAV is TAP AND the L1A), and the testbench itself checks that a raised
+deterministic item gives floor(TBP/8) TAPs with the accumulator kept or restarted as specified,
+besides the model's comparison of every word and count. ``top_count_random`` and
+``sa_count_random`` draw random hot-item settings (see the counting tests), so raised blocks are
+counted and read whole against the model.
+
+The unit test ``hot_items`` drives ``gctp_hot_items`` alone from its schedule in the
+microarchitecture note and predicts every count, candidate, flag, mask, host read and
+``ev_hot_item`` from the specification. It builds the unit three times: 64 items on a 40-crossing
+orbit, 1,024 items on an 80-crossing orbit, and 16 items on a 64-crossing orbit with a window of
+1,024 orbits (65,536 events) for the saturation and a threshold of 65,535. Its goals: trips in all
+eight slots on a window's last event, a drop by each of early, missing and re-lock errors in the
+window and in the orbit after it, a menu clear with flags set and with a commit due, a clear in the
+commit cycle, commits with the rule disabled, a re-lock that ends the orbit after a window, the
+orbit number's wrap from 2^32 - 1 to 0, and two core resets each with an access in the first cycle
+after it. The ``prescaler`` unit test applies random masks and shifts against its model, with
+Q = 0, Q < 256, saturation at a shift of 15 (cut 1) and an accumulator restart by a mask change
+alone. ``prescale_accuracy`` (``make prescale-accuracy``) measures two segments with every item
+raised, at shifts 1 and 3.
+
 The model's own cases (``top_model_self``, class ``HotRuleTests``) are worked out by hand at the
 layout size: Q' and C' for Q = 0, Q < 256 and saturation at a shift of 15, a trip at the threshold
 and none one below it, the raised prescale of deterministic and random items against an
@@ -888,6 +911,22 @@ Properties
      - ``readout records``, ``readout cover``
      - k-induction (bitwuzla)
      - unbounded, induction length 1, cover at 135 cycles
+   * - the hot-item mask changes only on the first event of a block
+     - ``a_hot_mask_held``, ``a_hot_mask_loaded``
+     - ``hot mask_held``
+     - abc pdr
+     - unbounded
+   * - a raised item's TAP implies its TBP
+     - ``a_hot_tap_raised``, ``a_hot_tap_follows_tbp``
+     - ``hot tap_raised``
+     - abc pdr
+     - unbounded
+   * - flags held at a decision are in the next block's mask, unless a new menu empties it or the
+       enable is off
+     - ``a_hot_mask_latched``, with the invariants ``a_inv_hot_mask`` and ``a_inv_hot_enable``
+     - ``hot mask_latched``
+     - k-induction (yices)
+     - unbounded, induction length 3
 
 Dead-time and buckets by induction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -946,6 +985,8 @@ Bounded and not proven
   proves the same rules unbounded. Its cover task runs.
 - ``core p2_search`` is a bounded search of the dead-time and bucket assertions to 200 cycles. It
   runs only for the deliberate test bugs.
+- ``hot mask_search`` is a bounded search of ``a_hot_mask_latched`` to 200 cycles, for the
+  deliberate test bug hot3 only: the induction's base case of 8 cycles never reaches a decision.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1025,6 +1066,27 @@ check does not count.
      - counterexample at step 97
      - ``top_readout_backpressure``
      - ``a_records_order`` fails, seed 1
+   * - hot1
+     - the hot-item mask changes only on a block's first event (``a_hot_mask_held``)
+     - the prescaler lane loads its mask on every event (``gctp_prescaler_lane.v``)
+     - ``hot mask_held``
+     - counterexample in frame 37
+     - ``hot_trip``
+     - ``a_hot_mask_held`` fails, seed 1
+   * - hot2
+     - a raised item's TAP implies its TBP (``a_hot_tap_raised``)
+     - the read stage takes a raised beat as a TBP (``gctp_prescaler_lane.v``)
+     - ``hot tap_raised``
+     - counterexample in frame 150
+     - ``hot_trip``
+     - ``a_hot_tap_raised`` fails, seed 1
+   * - hot3
+     - flags at a decision reach the next mask (``a_hot_mask_latched``)
+     - the latched mask ignores the enable (``gctp_hot_items.v``)
+     - ``hot mask_search``
+     - counterexample in frame 146
+     - ``hot_windows``
+     - ``a_hot_mask_latched`` fails, seed 1
 
 Rows p2 and p2b do not meet the rule. A dead-time or bucket that is not zero first reaches the
 veto unit at the block boundary after the first 12-crossing orbit, so the shortest counterexample
