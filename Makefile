@@ -88,6 +88,8 @@ mutants-draw:
 	  --files '$(MUTANT_FILES)'
 
 # COVERAGE
+# Lines and branches come from the runs of dv/coverage/runs.list, and the model's cover goals from
+# the last make test, which must have run first in the same TEST_LOGS.
 .PHONY: coverage
 coverage:
-	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS)
+	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --test-logs $(TEST_LOGS)

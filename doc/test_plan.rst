@@ -625,19 +625,41 @@ unit tests of their units, against expectations computed from the specification.
 Coverage
 --------
 
-``make coverage`` builds every registered testbench in Verilator with line, branch and user coverage
-and assertions on, and runs its CI seeds from a random start state, with each top-level build shared
-by all its scenarios and seeds. A testbench that does not build or a run that fails fails the target.
-The lines and branches of ``rtl/`` are merged over all runs and must each reach 90%, and the report
-gives the whole and every file. An exclusion is only for code that cannot be reached by design, and
-each one carries its reason in ``dv/coverage/exclusions.list``.
+``make coverage`` measures the lines and branches of ``rtl/`` in Verilator, with user coverage and
+assertions on, on the runs of ``dv/coverage/runs.list``. These are one CI seed of every registered
+testbench, and the top-level scenarios that the per-file report needs, each with its reason. We
+chose them from the data of one coverage run of every CI seed of every testbench (122 runs), so
+that together they reach every line and branch point that those runs reached. Every other scenario
+and seed runs in ``make test`` alone, where the model checks it. The list is kept by hand and is
+chosen again when a change moves the figure of a file, and the target fails when a testbench of the
+test list has no run in it.
+
+Our last run of ``make coverage`` (``JOBS=4``) reached 99.9% of the lines (3,209 of 3,213) and 99.9%
+of the branches (1,291 of 1,292) on the 33 runs of the list, five of them top-level scenarios, the
+same figures as on all 122 runs. The lowest file is ``gctp_timing_orbit.v``, at 97.8% of its lines
+and 98.1% of its branches. The run took 40.9 CPU minutes, where the target took 126 on the same
+machine when it ran all 122 runs and the model again.
+
+Each run starts from a random state of its seed. It passes on its own assertions and testbench
+checks, because the model compared the same scenario in ``make test``. A top-level build registers
+only the scenarios that it runs, to keep its C++ small. A testbench that does not build or a run
+that fails fails the target. The lines and the branches of every file of ``rtl/``, and of the
+whole, must each reach 90%, and the report gives the whole and every file. An exclusion is only
+for code that cannot be reached by design, and each one carries its reason in
+``dv/coverage/exclusions.list``.
 
 Cover goals
 ~~~~~~~~~~~
 
 The cover goals are the model's goals of every scenario, which the table of tests gives, and the
-cover properties of the checkers below. The report sums each model goal over the runs of its
-scenario and counts every cover property over all runs, and it gives every count.
+cover properties of the checkers below. The model writes the cover points of each run into the
+folder of its test in ``make test`` (``build/test/TEST/cover.SEED.json``), and the test runner
+removes them before it runs the test again. ``make coverage`` runs after ``make test`` and sums
+each model goal over the CI seeds of its scenario there, so every goal is judged on every scenario.
+It does not run a scenario for its goals, and it fails when the file of a CI seed is missing or
+holds a failed run, so that goals that were not measured never pass. Each cover property of the
+table must be reached by the run that the table names, which is in the list above. The report also
+counts every cover property over all runs of the list, and it gives every count.
 
 .. list-table::
    :header-rows: 1
@@ -645,40 +667,52 @@ scenario and counts every cover property over all runs, and it gives every count
    * - checker
      - cover property
      - reached when
+     - run
    * - ``gctp_counters_chk``
      - ``c_open_read_across_changeover``
      - an open-set counter read is answered in the cycle after a set changeover
+     - ``counters_small``
    * - ``gctp_cal_arbiter_chk``
      - ``c_grant``
      - a calibration request is granted
+     - ``cal_arbiter``
    * - ``gctp_cal_arbiter_chk``
      - ``c_grant_wrap``
      - the round-robin pointer grants the last requester
+     - ``cal_arbiter``
    * - ``gctp_cal_arbiter_chk``
      - ``c_load``
      - the arbiter takes new settings
+     - ``cal_arbiter``
    * - ``gctp_cal_arbiter_chk``
      - ``c_orbit_wrap``
      - an event follows the orbit count's wrap from 2^32 - 1 to 0
+     - ``cal_arbiter``
    * - ``gctp_monitor_chk``
      - ``c_freq_done``
      - a frequency gate ends with its count stored
+     - ``monitor``
    * - ``gctp_monitor_chk``
      - ``c_gate_ref_reset``
      - a frequency gate ends after a reference reset began inside it, the gate having started
        after the core reset (the reset held from power-up does not count)
+     - ``monitor``
    * - ``gctp_monitor_chk``
      - ``c_busy_interval``
      - a busy fraction is updated at the end of an interval
+     - ``top_release_resets``
    * - ``gctp_readout_chk``
      - ``c_push_pop``
      - a record is queued in the cycle in which the last beat of another one is taken
+     - ``readout``
    * - ``gctp_mon_axi_chk``
      - ``c_back_to_back_beats``
      - three read beats of the monitoring port in consecutive cycles
+     - ``histogram``
    * - ``gctp_mon_axi_chk``
      - ``c_read_after_reset``
      - a read address accepted in the first cycle after reset
+     - ``top_release_resets``
 
 A goal that is not reached fails the target unless the table below lists it, as
 ``SCENARIO.GOAL`` or ``CHECKER.LABEL``, with the reason it cannot be reached in CI.

@@ -230,6 +230,9 @@ def run_seeds(test, log_dir, sim_command, long_run, cache):
     log_path = log_dir / f"{test.name}.log"
     work = log_dir / test.name
     work.mkdir(parents=True, exist_ok=True)
+    # The coverage target counts the model's cover points of the last run alone.
+    for path in work.glob("cover.*.json"):
+        path.unlink()
     cpu = 0.0
     with open(log_path, "w") as log:
         if test.problem:

@@ -127,15 +127,40 @@ def plan_waivers(path):
 
 
 def plan_properties(path):
-    """The cover properties that the test plan names, as CHECKER.LABEL: the rows of the table
-    under its cover goals heading whose first two cells are a checker and a label."""
+    """The cover properties that the test plan names, as {CHECKER.LABEL: test}: the rows of the
+    table under its cover goals heading, whose cells are a checker, a label, what reaches it and
+    the test whose coverage run must reach it."""
     text = Path(path).read_text()
     start = text.find(GOALS_SECTION + "\n")
     if start < 0:
-        return set(), [f"{path}: no section {GOALS_SECTION!r}"]
+        return {}, [f"{path}: no section {GOALS_SECTION!r}"]
     end = text.find(PLAN_SECTION + "\n", start)
-    rows = re.findall(r"^\s*\* - ``(\w+)``\s*\n\s*- ``(\w+)``\s*$", text[start:end], re.MULTILINE)
-    return {f"{checker}.{label}" for checker, label in rows}, []
+    properties = {}
+    problems = []
+    for row in re.split(r"^\s*\* - ", text[start:end], flags=re.MULTILINE)[2:]:
+        row = row.split("\n\n", 1)[0]
+        cells = [" ".join(cell.split()) for cell in re.split(r"^\s*- ", row, flags=re.MULTILINE)]
+        names = [re.fullmatch(r"``(\w+)``", cell) for cell in cells]
+        if len(cells) != 4 or not (names[0] and names[1] and names[3]):
+            problems.append(f"{path}: cover property row {cells[:2]} needs a checker, a label, "
+                            "a condition and a test")
+        else:
+            properties[f"{names[0].group(1)}.{names[1].group(1)}"] = names[3].group(1)
+    return properties, problems
+
+
+def run_cover(folder, test, cache):
+    """The user cover points of the runs of one test, summed over its seeds, or None when the
+    test has no run."""
+    if test not in cache:
+        files = sorted(Path(folder).glob(f"{test}.*.dat"))
+        cover = defaultdict(int) if files else None
+        for path in files:
+            for key, count in read_points(path)[0].items():
+                if key[3] == "v_user" and key[4]:
+                    cover[f"{Path(key[0]).stem}.{key[4]}"] += count
+        cache[test] = cover
+    return cache[test]
 
 
 def read_goal_runs(folder):
@@ -158,6 +183,7 @@ def main():
     parser.add_argument("exclusions")
     parser.add_argument("--goals", required=True, help="folder of the model's cover points")
     parser.add_argument("--plan", required=True, help="test plan listing goals outside CI")
+    parser.add_argument("--runs", required=True, help="folder of the coverage data of each run")
     parser.add_argument("--out")
     options = parser.parse_args()
 
@@ -210,6 +236,7 @@ def main():
         line_hit = sum(lines.values())
         branch_hit, branch_total = branches[name]
         if percent(line_hit, len(lines)) < GOAL or percent(branch_hit, branch_total) < GOAL:
+            problems.append(f"{name} is below {GOAL:.0f}% of its lines or branches")
             low.append(f"  {name}: lines {ranges(n for n, run in lines.items() if not run)}")
             low += ["    branch " + text.split(":", 1)[1] for text in uncovered_branches
                     if text.startswith(name + ":")]
@@ -270,9 +297,20 @@ def main():
         out.append(f"  {place:50} {count}{note}")
     named, plan_problems = plan_properties(options.plan)
     problems += plan_problems
-    for place in sorted(named - set(cover)):
+    for place in sorted(set(named) - set(cover)):
         problems.append(f"cover property {place} of the test plan is in no build")
         out.append(f"  {place:50} -  NOT BUILT")
+    out.append("")
+    out.append("cover properties of the test plan in the run that must reach each:")
+    cache = {}
+    for place, test in sorted(named.items()):
+        counts = run_cover(options.runs, test, cache)
+        count = None if counts is None else counts.get(place, 0)
+        if count is None:
+            problems.append(f"cover property {place}: {test} is not among the coverage runs")
+        elif not count and place not in waivers:
+            problems.append(f"cover property {place} not reached in {test}")
+        out.append(f"  {place:50} {test:28} {'-' if count is None else count}")
     for goal in sorted(set(waivers) - used_waivers):
         problems.append(f"{options.plan}: listed cover goal {goal} is reached or unknown")
     out.append("")

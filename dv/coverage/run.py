@@ -18,21 +18,29 @@ import run_tests  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 TESTS = Path("dv/tests.list")
+RUNS = HERE / "runs.list"
 EXCLUSIONS = HERE / "exclusions.list"
 CONFIG = HERE / "coverage.vlt"
 TEST_PLAN = Path("doc/test_plan.rst")
 
 # BUILDS
-# The instrumented C++ is compiled at -O2 and its run-once code at -O0. The generated functions
-# are tens of thousands of lines long, and on them most of the compile time of -O2 goes into the
-# alias queries of value numbering, partial redundancy elimination, code hoisting, global CSE and
-# SLP vectorization. With the queries capped and those passes left out, -O2 compiles no slower
-# than -O1. A seed of a unit testbench then runs up to a third faster, and one of the top level
-# about a tenth.
+# The run-once code is compiled at -O0, and so is the rest of a build whose runs take less than
+# about a tenth of its compile time. The builds below run longer, and their instrumented C++ is
+# compiled at -O2, which takes two to two and a half times as long as -O0 to compile and runs five
+# to six times as fast. The generated functions are tens of thousands of lines long, and on them most of
+# the compile time of -O2 goes into the alias queries of value numbering, partial redundancy
+# elimination, code hoisting, global CSE and SLP vectorization. With the queries capped and those
+# passes left out, -O2 compiles no slower than -O1.
+OPTIMIZED = {Path(name) for name in (
+    "dv/standalone", "dv/unit/aligner", "dv/unit/bunch_group", "dv/unit/counters",
+    "dv/unit/counters/small", "dv/unit/histogram/small", "dv/unit/matrix",
+    "dv/unit/prescaler/accumulator", "dv/unit/readout", "dv/unit/readout/items256",
+    "dv/unit/readout/items768", "dv/unit/regs", "dv/unit/timing", "dv/unit/veto")}
 OPT_FAST = ("-O2 --param=sccvn-max-alias-queries-per-access=50 -fno-gcse -fno-tree-pre "
             "-fno-code-hoisting -fno-tree-slp-vectorize")
 OPT_SLOW = "-O0"
 OPT_GLOBAL = "-O2"
+PCH = "Vtb__pch.h"
 # A testbench with more C++ than this is a large build. Large builds run one at a time, with all
 # the jobs, and before the small ones, which share the jobs among them.
 LARGE_BUILD = 5_000_000
@@ -59,7 +67,6 @@ VERILATOR_OPTIONS = [
     "--top-module", "tb",
 ]
 RUNTIME = re.compile(r"^verilated.*\.[od]$")
-COVER_LINE = re.compile(r"^cover: (.*)$", re.MULTILINE)
 
 
 def flatten(path, lines):
@@ -100,13 +107,18 @@ class Builder:
         self.cpu = {}
         shutil.rmtree(self.runtime, ignore_errors=True)
 
-    def verilate(self, directory):
+    def verilate(self, directory, scenarios):
         target = self.work / "build" / slug(directory)
         objects = target / "obj"
         shutil.rmtree(objects, ignore_errors=True)
         target.mkdir(parents=True, exist_ok=True)
         files = target / "files.f"
-        files.write_text("\n".join(flatten(directory / "files.f", [])) + "\n")
+        lines = flatten(directory / "files.f", [])
+        # A top-level testbench then registers only the scenarios that run here.
+        if scenarios:
+            lines += ["+define+GCTP_SCENARIO_SET"]
+            lines += [f"+define+GCTP_SCENARIO_{name}" for name in sorted(scenarios)]
+        files.write_text("\n".join(lines) + "\n")
         command = ["verilator", *VERILATOR_OPTIONS, str(CONFIG), "-f", str(files),
                    "-Mdir", str(objects)]
         with open(target / "build.log", "w") as log:
@@ -118,8 +130,9 @@ class Builder:
     def compile(self, directory, jobs):
         objects = self.work / "build" / slug(directory) / "obj"
         target = objects.parent
+        fast = OPT_FAST if directory in OPTIMIZED else OPT_SLOW
         command = ["make", "-s", "-C", str(objects), "-f", "Vtb.mk", f"-j{jobs}",
-                   f"OPT_FAST={OPT_FAST}", f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
+                   f"OPT_FAST={fast}", f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
         if shutil.which("ccache"):
             command.append("OBJCACHE=ccache")
         with self.runtime_lock:
@@ -127,7 +140,16 @@ class Builder:
                 for path in self.runtime.iterdir():
                     shutil.copy(path, objects / path.name)
         with open(target / "build.log", "a") as log:
-            status, seconds = run_logged(command, log)
+            status, seconds = 0, 0
+            # At one level for both halves, one precompiled header serves both. The second is a
+            # link to the first, which make then takes as up to date.
+            if fast == OPT_SLOW:
+                status, seconds = run_logged(command + [f"{PCH}.fast.gch"], log)
+                if not status:
+                    os.link(objects / f"{PCH}.fast.gch", objects / f"{PCH}.slow.gch")
+            if not status:
+                status, more = run_logged(command, log)
+                seconds += more
         self.cpu[directory] = self.cpu.get(directory, 0) + seconds
         binary = objects / "Vtb"
         if status or not binary.exists():
@@ -144,9 +166,8 @@ class Builder:
 def run_test(test, binary, work):
     reason = run_seeds(test, binary, work)
     if reason:
-        for folder in ("data", "goals"):
-            for path in (work / folder).glob(f"{test.name}.*"):
-                path.unlink()
+        for path in (work / "data").glob(f"{test.name}.*"):
+            path.unlink()
     return reason
 
 
@@ -158,54 +179,82 @@ def scenario_of(test):
 
 
 def run_seeds(test, binary, work):
+    """Runs the instrumented testbench alone. The model compared these scenarios in make test,
+    so here a run passes on its own assertions and checks."""
     timeout = test.timeout * TIMEOUT_SCALE
     log_path = work / "logs" / f"{test.name}.log"
     data = work / "data"
     test_dir = (work / "run" / test.name).resolve()
     test_dir.mkdir(parents=True, exist_ok=True)
-    script = test.directory / "run.sh"
     with open(log_path, "w") as log:
         for seed in test.seeds:
             dat = data / f"{test.name}.{seed}.dat"
             partial = data / f"{test.name}.{seed}.partial"
             plusargs = test.plusargs + [f"+test_dir={test_dir}"]
-            environment = dict(os.environ)
-            environment.update(files=str(test.directory / "files.f"), seed=str(seed),
-                               plusargs=" ".join(plusargs))
             # Every flop and memory of the whole testbench starts from a random value of the seed.
             command = " ".join([str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                                 f"+verilator+coverage+file+{partial}", *plusargs])
             returncode, text, timed_out = run_tests.run_command(
-                command, environment, log, timeout)[:3]
-            reason = run_tests.check_output(text, returncode, timed_out, timeout,
-                                            test.kind == "sim")
+                command, dict(os.environ), log, timeout)[:3]
+            reason = run_tests.check_output(text, returncode, timed_out, timeout, True)
             if reason is None and "%Error" in text:
                 reason = "%Error in log"
             if reason is None and not partial.exists():
                 reason = "no coverage data written"
-            if reason is None and test.kind == "model":
-                returncode, text, timed_out = run_tests.run_command(
-                    f"bash {script} {test_dir} {seed}", environment, log, timeout)[:3]
-                reason = run_tests.check_output(text, returncode, timed_out, timeout, True)
-                if reason:
-                    reason = "model: " + reason
-                else:
-                    found = COVER_LINE.findall(text)
-                    if len(found) != 1:
-                        reason = "model: no single cover line"
-                    else:
-                        counts = {}
-                        for item in filter(None, found[0].split(", ")):
-                            name, _, value = item.partition("=")
-                            counts[name] = int(value)
-                        goals = work / "goals" / f"{test.name}.{seed}.json"
-                        goals.write_text(json.dumps({"test": test.name,
-                                                     "scenario": scenario_of(test),
-                                                     "cover": counts}))
             if reason:
                 return f"seed {seed}: {reason}"
             partial.rename(dat)
     return None
+
+
+def read_runs(tests):
+    """The runs that line and branch coverage is taken from, as (test, seeds). Every testbench of
+    the test list must be among them."""
+    runs = []
+    problems = []
+    for number, line in enumerate(RUNS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        words = line.split(None, 2)
+        where = f"{RUNS}:{number}"
+        if len(words) < 3:
+            problems.append(f"{where}: expected TEST SEEDS REASON")
+            continue
+        name, seeds = words[0], [int(seed) for seed in words[1].split(",")]
+        test = tests.get(name)
+        if test is None or test.kind not in ("sim", "model"):
+            problems.append(f"{where}: {name} is no simulation test of {TESTS}")
+        elif not set(seeds) <= set(test.seeds):
+            problems.append(f"{where}: seeds {words[1]} are not all CI seeds of {name}")
+        else:
+            runs.append((test, seeds))
+    chosen = {test.directory for test, _ in runs}
+    for test in tests.values():
+        if test.kind in ("sim", "model") and test.seeds and test.directory not in chosen:
+            problems.append(f"{RUNS}: testbench {test.directory} of {test.name} has no run")
+            chosen.add(test.directory)
+    return runs, problems
+
+
+def collect_goals(tests, test_logs, goals):
+    """Copies the model's cover points of every model test's CI seeds from the folders of make
+    test. A missing or failed one is a problem: make test must have run, and passed, first."""
+    problems = []
+    for test in tests.values():
+        if test.kind != "model":
+            continue
+        for seed in test.seeds:
+            path = test_logs / test.name / f"cover.{seed}.json"
+            if not path.exists():
+                problems.append(f"{test.name} seed {seed}: no cover points in {path} "
+                                "(run make test first)")
+                continue
+            run = json.loads(path.read_text())
+            if not run.get("passed"):
+                problems.append(f"{test.name} seed {seed}: the model failed in {path.parent}")
+                continue
+            (goals / f"{test.name}.{seed}.json").write_text(json.dumps(run))
+    return problems
 
 
 def cpu_seconds():
@@ -215,8 +264,10 @@ def cpu_seconds():
 
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage in Verilator.")
-    parser.add_argument("names", nargs="*", help="tests to run (default: every sim and model test)")
+    parser.add_argument("names", nargs="*", help=f"tests to run (default: the runs of {RUNS})")
     parser.add_argument("--work", default="build/coverage", type=Path)
+    parser.add_argument("--test-logs", default="build/test", type=Path,
+                        help="log folder of make test, which holds the model's cover points")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of earlier runs")
@@ -225,40 +276,57 @@ def main():
     start = time.monotonic()
 
     tests = run_tests.read_tests(TESTS)
-    for name in options.names:
-        if name not in tests:
-            sys.exit(f"test {name} is not registered in {TESTS}")
-    selected = [tests[name] for name in (options.names or tests)]
-    selected = [test for test in selected if test.kind in ("sim", "model") and
-                (test.seeds or options.names)]
     failed = []
+    if options.names:
+        for name in options.names:
+            if name not in tests or tests[name].kind not in ("sim", "model"):
+                sys.exit(f"test {name} is no simulation test of {TESTS}")
+        runs = [(tests[name], tests[name].seeds or tests[name].long_seeds)
+                for name in options.names]
+    else:
+        runs, problems = read_runs(tests)
+        for problem in problems:
+            failed.append(problem)
+            print(f"FAIL {problem}", flush=True)
+
+    # MODEL COVER POINTS
+    (work / "goals").mkdir(parents=True, exist_ok=True)
+    for path in (work / "goals").glob("*"):
+        path.unlink()
+    problems = collect_goals(tests, options.test_logs, work / "goals")
+    failed += problems
+    for problem in problems[:5]:
+        print(f"FAIL {problem}", flush=True)
+    if len(problems) > 5:
+        print(f"FAIL {len(problems) - 5} more runs without the model's cover points", flush=True)
 
     if not options.report_only:
-        for folder in ("logs", "data", "goals"):
+        for folder in ("logs", "data"):
             (work / folder).mkdir(parents=True, exist_ok=True)
-        # A full run starts from no data, so a test that left the list leaves no data behind.
-        for folder in ("data", "goals"):
-            stale = (work / folder).glob("*") if not options.names else [
-                path for test in selected for path in (work / folder).glob(f"{test.name}.*")]
-            for path in list(stale):
-                path.unlink()
-        problems = [test for test in selected if test.problem]
-        for test in problems:
-            failed.append(test.name)
-            print(f"FAIL {test.name} ({test.problem})", flush=True)
-        selected = [test for test in selected if not test.problem]
-        for test in selected:
-            if not test.seeds:
-                test.seeds = test.long_seeds
+        # A full run starts from no data, so a run that left the list leaves no data behind.
+        stale = (work / "data").glob("*") if not options.names else [
+            path for test, _ in runs for path in (work / "data").glob(f"{test.name}.*")]
+        for path in list(stale):
+            path.unlink()
+        selected = []
+        for test, seeds in runs:
+            if test.problem:
+                failed.append(test.name)
+                print(f"FAIL {test.name} ({test.problem})", flush=True)
+            else:
+                test.seeds = seeds
+                selected.append(test)
 
         # VERILATION
         # All testbenches are verilated first, so that the large ones are known and built first.
         directories = sorted({test.directory for test in selected}, key=str)
+        scenarios = [{scenario_of(test) for test in selected if test.directory == directory} - {None}
+                     for directory in directories]
         builder = Builder(work, options.jobs)
         sizes = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
             for directory, (ok, size) in zip(directories,
-                                             pool.map(builder.verilate, directories)):
+                                             pool.map(builder.verilate, directories, scenarios)):
                 sizes[directory] = size if ok else None
                 if not ok:
                     build_log = work / "build" / slug(directory) / "build.log"
@@ -330,6 +398,7 @@ def main():
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     report = subprocess.run([sys.executable, str(HERE / "report.py"), str(merged),
                              str(EXCLUSIONS), "--goals", str(work / "goals"),
+                             "--runs", str(work / "data"),
                              "--plan", str(TEST_PLAN), "--out", str(work / "summary.txt")])
 
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
@@ -337,7 +406,7 @@ def main():
           f"{usage.ru_utime + usage.ru_stime:.0f} s CPU, "
           f"largest process {usage.ru_maxrss / 1024:.0f} MB")
     if failed:
-        print("failed tests, not counted: " + ", ".join(sorted(failed)))
+        print(f"{len(failed)} failures, see the FAIL lines above")
     return 1 if failed or report.returncode else 0
 
 

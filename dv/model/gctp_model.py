@@ -2940,6 +2940,7 @@ def main(argv=None):
     parser.add_argument("--print-limit", type=int, default=200)
     parser.add_argument("--cover", action="append", default=[],
                         help="NAME[=MIN]: fail unless cover point NAME reached MIN (default 1)")
+    parser.add_argument("--cover-out", help="JSON file for the cover points this run reached")
     args = parser.parse_args(argv)
 
     st = parse_logs(args.stim, args.out)
@@ -2992,6 +2993,10 @@ def main(argv=None):
         failed = True
     print("MODEL %s: %d mismatches, %d errors" % ("FAILED" if failed else "PASSED",
                                                   len(model.mismatches), len(model.errors)))
+    if args.cover_out:
+        with open(args.cover_out, "w") as f:
+            json.dump({"scenario": model.scenario, "passed": not failed,
+                       "cover": {name: int(value) for name, value in model.cover.items()}}, f)
     return 1 if failed else 0
 
 

@@ -940,6 +940,9 @@ module tb;
 
 `ifdef GCTP_PNR_BUILD
 `define GCTP_SCENARIO(NAME)
+`elsif GCTP_SCENARIO_SET
+  // A coverage build registers only the scenarios that it runs, each given as GCTP_SCENARIO_NAME.
+`define GCTP_SCENARIO(NAME) `ifdef GCTP_SCENARIO_``NAME `GCTP_SCENARIO_CLASS(NAME) `endif
 `else
 `define GCTP_SCENARIO(NAME) `GCTP_SCENARIO_CLASS(NAME)
 `endif

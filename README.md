@@ -92,7 +92,7 @@ formal mutants`, printing the wall and CPU minutes of each target and of the who
 | `make test-NAME` | one registered test on its CI seeds |
 | `make test-long`, `make test-long-NAME` | every seed (`seed=` and `long=`) of every test or of one test, logs in `build/test-long` |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make coverage` | every registered testbench built in Verilator with line, branch and user coverage and run on its CI seeds from a random start state; lines and branches of `rtl/` against 90%, and the test plan's cover goals |
+| `make coverage` | line, branch and user coverage in Verilator on the runs of `dv/coverage/runs.list` (one CI seed of every registered testbench and the top-level scenarios that the per-file figures need), each from a random start state; lines and branches of every file of `rtl/` and of the whole against 90%; the test plan's cover goals, those of the model read from the last `make test`, which must run first |
 | `make formal` | every SymbiYosys task at the formal size in one run; each task's result, engine, depth or induction length and CPU time in `build/formal/formal.log` |
 | `make planted` | the deliberate test bugs of `formal/planted.tsv`, each on a copy of the RTL, against its proof and its assertion (outside CI) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, with the equivalence proofs of surviving rows |
@@ -134,7 +134,7 @@ Measured on this release with the make target named in each row.
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
 | proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 26 tasks pass in 19.8 CPU minutes and 3.5 minutes wall. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation) and p6 (records) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` over every registered testbench | 90% of lines and of branches, cover goals reached | lines 99.9% (3,209 of 3,213) and branches 99.9% (1,291 of 1,292) over 122 runs of every registered testbench; every model goal and all 11 cover properties of the checkers reached; 149 line points and 38 branches excluded, each with its reason | `make coverage` |
+| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.9% (3,209 of 3,213) and branches 99.9% (1,291 of 1,292) over the 33 runs of `dv/coverage/runs.list`, one of every registered testbench (5 of them top-level scenarios), which reach every point that all 122 CI runs reached; lowest file `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches; every model goal reached in the runs of `make test`, and all 11 cover properties of the checkers, each in the run that the test plan names; 149 line points and 38 branches excluded, each with its reason; 40.9 CPU minutes and 15.6 minutes wall with `JOBS=4` | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 43 rows of 16 units: 32 killed, 10 proved equivalent, 1 waived (m031, whose proof passes but takes about 22 CPU-minutes); 22.6 CPU minutes | `make mutants` |
 | CI time | about 30 minutes on 8 cores and at most 180 CPU minutes | 34.1 minutes wall and 176.3 CPU minutes for the six targets on a clean clone with an empty HOME, run before the last change to the readout builder (one vector register in its stage), whose tests, proofs, coverage and layout were rerun: lint 0.5, test 34.0, elab under 0.1, coverage 99.1, formal 19.9, mutants 22.7 (see the known issues) | `.ci/run` |
 | synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +231.7 ps by the synthesis estimate, 2,131,244 cells, 290 RAM macros | `make synth` |
