@@ -43,7 +43,7 @@ checks=$(grep -cE 'cell \$(assert|cover) ' "$dir/model/design_prep.il" 2> /dev/n
 # Depth reached: the highest frame of the inductive invariants for pdr, the induction length for
 # k-induction, the configured depth for a bounded proof or cover.
 case "$mode:$engine" in
-  prove:abc\ pdr*)
+  prove:abc\ pdr* | prove:abc\ *\;\ pdr*)
     frame=$(grep -ohE 'in frame [0-9]+' "$dir"/engine_*/logfile.txt 2> /dev/null |
       tr -dc '0-9\n' | sort -n | tail -n 1)
     scope="unbounded, pdr frame ${frame:-?}"

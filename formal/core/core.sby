@@ -8,14 +8,16 @@ p2_word: chk_p2_word cut_matrix cut_tbp cut_tap step default
 p2_search: chk_p2_search cut_tap search
 p3_busy: chk_p3 cut_tap pdr default
 p4_config: chk_p4 cut_matrix cut_tbp cut_tap pdr default
-p4_map: chk_p4_map cut_matrix cut_tbp cut_tap pdr default
+p4_map: chk_p4_map cut_matrix cut_tbp cut_tap scorr_pdr default
 p5_tw_frame: chk_p5_frame cut_tap pdr default
-p5_tw_word: chk_p5_word cut_results pdr default
+p5_tw_word: chk_p5_word cut_results scorr_pdr default
 p5_sources: chk_p5_sources keep_align cut_matrix cut_tap pdr default
 p1_l1a_tav: chk_p1_l1a_tav cut_matrix cut_prescale cut_sources bounded default
 
 # The default tasks but p1_l1a_tav are unbounded proofs from reset, so they hold for every
 # crossing, block and host write the environment makes. Most run property-directed reachability.
+# p4_map and p5_tw_word first merge the signals that signal correspondence proves equal, which
+# made them faster here and the other reachability tasks slower or no faster.
 # The dead-time and bucket tasks run k-induction on invariants that tie the veto unit's state to
 # the checker's L1A history: p2_stages proves the unit's stage registers, and p2_limits the rest,
 # taking the stage invariants, the environment checks and the event flag and L1A rules of p2_rules
@@ -26,6 +28,7 @@ p1_l1a_tav: chk_p1_l1a_tav cut_matrix cut_prescale cut_sources bounded default
 # proof at 20 crossings, and p2_search a bounded search for the deliberate test bugs only.
 [options]
 pdr: mode prove
+scorr_pdr: mode prove
 kind: mode prove
 bounded: mode bmc
 bounded: depth 200
@@ -38,6 +41,7 @@ aigsmt none
 
 [engines]
 pdr: abc pdr
+scorr_pdr: abc scorr; pdr
 kind: smtbmc bitwuzla
 step: smtbmc yices
 bounded: abc bmc3
