@@ -26,6 +26,22 @@ join *
 [partition *]
 amend tbp_beat_reg
 
+# The 1,536-bit words of the bin RAMs and the read-modify-write path go to a word-level solver,
+# which proves them by induction of one step several times faster than the bit-level one.
+[strategy word]
+use sby
+engine smtbmc bitwuzla
+depth 1
+apply gctp_histogram.u_ram0.g_flops.rdata_reg
+apply gctp_histogram.u_ram1.g_flops.rdata_reg
+apply gctp_histogram.u_ram0.g_flops.mem.0
+apply gctp_histogram.u_ram0.g_flops.mem.1
+apply gctp_histogram.u_ram1.g_flops.mem.0
+apply gctp_histogram.u_ram1.g_flops.mem.1
+apply gctp_histogram.old_reg
+apply gctp_histogram.sum_reg
+apply gctp_histogram.hist_rd_data
+
 [strategy sat]
 use sat
 depth 5
