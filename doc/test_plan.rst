@@ -823,6 +823,30 @@ counts every cover property over all runs of the list, and it gives every count.
      - ``c_read_after_reset``
      - a read address accepted in the first cycle after reset
      - ``top_release_resets``
+   * - ``gctp_hot_items_chk``
+     - ``c_trip``
+     - a commit sets a flag that was clear
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_drop_early``
+     - an early orbit pulse meets a window that could still commit
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_drop_missing``
+     - a missing orbit pulse meets a window that could still commit
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_drop_relock``
+     - a re-lock meets a window that could still commit
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_menu_clear_flags``
+     - a new menu clears flags that are set
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_commit_meets_clear``
+     - a commit and a write of 1 to clear meet on one flag in one cycle
+     - ``hot_items``
 
 A goal that is not reached fails the target unless the table below lists it, as
 ``SCENARIO.GOAL`` or ``CHECKER.LABEL``, with the reason it cannot be reached in CI.

@@ -1,12 +1,14 @@
 // HOT-ITEM RULE
 // The hot build runs the central core at the layout size and registers these scenarios alone.
-// The full-size central build registers them with the others.
+// The full-size central build registers them with the others, and the layout-size builds not.
 `ifdef GCTP_HOT_BUILD
-`define GCTP_HOT_SCENARIO(NAME) `GCTP_SCENARIO_CLASS(NAME)
-`elsif GCTP_PNR_BUILD
-`define GCTP_HOT_SCENARIO(NAME)
+`ifdef GCTP_SCENARIO_SET
+`define GCTP_HOT_SCENARIO(NAME) `ifdef GCTP_SCENARIO_``NAME `GCTP_SCENARIO_CLASS(NAME) `endif
 `else
 `define GCTP_HOT_SCENARIO(NAME) `GCTP_SCENARIO_CLASS(NAME)
+`endif
+`else
+`define GCTP_HOT_SCENARIO(NAME) `GCTP_SCENARIO(NAME)
 `endif
 
 localparam logic [19:0] RegHotCtrl = 20'h00D00;
