@@ -245,21 +245,40 @@ def main():
     copy_tree(WORK / "baseline")
     (WORK / "baseline" / "log").mkdir()
 
-    # Every mutant runs first. A seed that killed one runs again on the unmutated design, and a
-    # survivor with a proof job goes to the prover, each in the same pool as the mutants.
+    # A mutant with a proof job and no waiver goes to the prover first, because its test is known
+    # not to kill it, and it runs its test only when the proof fails. Every other mutant runs its
+    # test. A seed that killed one runs again on the unmutated design, in the same pool.
     pending = [row for row in selected if row["id"] not in results]
+    first_proofs = [
+        row for row in pending if row["id"] not in waivers and prove.proof_job(row)
+    ]
+    first_runs = [row for row in pending if row not in first_proofs]
     # Top-level tests take longest, so their mutants start first.
-    pending.sort(key=lambda row: tests[row["test"]].kind != "model")
+    first_runs.sort(key=lambda row: tests[row["test"]].kind != "model")
     killers = {}
     checks = {}
     proofs = {}
     with concurrent.futures.ThreadPoolExecutor(
         max_workers=options.jobs, initializer=run_tests.pin_worker
     ) as pool:
-        runs = {pool.submit(run_mutant, row, tests[row["test"]]): row for row in pending}
+        proved = {
+            pool.submit(prove.prove, row, prove.TIMEOUT, 1): row for row in first_proofs
+        }
+        runs = {pool.submit(run_mutant, row, tests[row["test"]]): row for row in first_runs}
+        for future in concurrent.futures.as_completed(proved):
+            row = proved[future]
+            proof, note = future.result()
+            if proof == "PASS":
+                results[row["id"]] = ("EQUIVALENT", f"proof passed, {note}")
+                print(f"EQUIVALENT {row['id']} {note}".rstrip(), flush=True)
+            else:
+                proofs[row["id"]] = note
+                runs[pool.submit(run_mutant, row, tests[row["test"]])] = row
         for future in concurrent.futures.as_completed(runs):
             row = runs[future]
             status, reason, seed = future.result()
+            if status == "SURVIVED" and row["id"] in proofs:
+                reason = f"proof failed: {proofs[row['id']]}"
             results[row["id"]] = (status, reason)
             print(f"{status} {row['id']} {row['test']} {reason}".rstrip(), flush=True)
             if status == "KILLED":
@@ -267,8 +286,6 @@ def main():
                 if key not in killers:
                     checks[key] = pool.submit(baseline, tests[row["test"]], seed)
                 killers.setdefault(key, []).append(row["id"])
-            elif status == "SURVIVED" and row["id"] not in waivers and prove.proof_job(row):
-                proofs[row["id"]] = pool.submit(prove.prove, row, prove.TIMEOUT, 1)
 
         for (name, seed), future in checks.items():
             reason = future.result()
@@ -276,12 +293,6 @@ def main():
             if reason:
                 for row_id in killers[(name, seed)]:
                     results[row_id] = ("ERROR", f"{name} fails unmutated: {reason}")
-        for row_id, future in proofs.items():
-            proof, note = future.result()
-            if proof == "PASS":
-                results[row_id] = ("EQUIVALENT", f"proof passed, {note}")
-            else:
-                results[row_id] = ("SURVIVED", f"proof failed: {note}")
 
     counts = {}
     passed = 0
