@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import copy
 import json
 import os
 import re
@@ -215,10 +216,13 @@ def read_runs(tests):
     for number, line in enumerate(RUNS.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
-        words = line.split(None, 2)
+        words = line.split()
+        extra = []
+        while len(words) > 2 + len(extra) and words[2 + len(extra)].startswith("+"):
+            extra.append(words[2 + len(extra)])
         where = f"{RUNS}:{number}"
-        if len(words) < 3:
-            problems.append(f"{where}: expected TEST SEEDS REASON")
+        if len(words) < 3 + len(extra):
+            problems.append(f"{where}: expected TEST SEEDS [+PLUSARG ...] REASON")
             continue
         name, seeds = words[0], [int(seed) for seed in words[1].split(",")]
         test = tests.get(name)
@@ -227,6 +231,10 @@ def read_runs(tests):
         elif not set(seeds) <= set(test.seeds):
             problems.append(f"{where}: seeds {words[1]} are not all CI seeds of {name}")
         else:
+            if extra:
+                # Plusargs of the list come after those of the test list, so they take precedence.
+                test = copy.copy(test)
+                test.plusargs = test.plusargs + extra
             runs.append((test, seeds))
     chosen = {test.directory for test, _ in runs}
     for test in tests.values():
