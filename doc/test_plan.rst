@@ -744,11 +744,16 @@ and seed runs in ``make test`` alone, where the model checks it. The list is kep
 chosen again when a change moves the figure of a file, and the target fails when a testbench of the
 test list has no run in it.
 
-Our last run of ``make coverage`` (``JOBS=4``) reached 99.9% of the lines (3,209 of 3,213) and 99.9%
-of the branches (1,291 of 1,292) on the 33 runs of the list, five of them top-level scenarios, the
-same figures as on all 122 runs. The lowest file is ``gctp_timing_orbit.v``, at 97.8% of its lines
-and 98.1% of its branches. The run took 40.9 CPU minutes, where the target took 126 on the same
-machine when it ran all 122 runs and the model again.
+When the list was chosen, its 33 runs reached 99.9% of the lines (3,209 of 3,213) and 99.9% of
+the branches (1,291 of 1,292), the same figures as all 122 runs, in 40.9 CPU minutes, where the
+target took 126 on the same machine when it ran all 122 runs and the model again. The hot-item
+rule added two runs, the unit test ``hot_items`` and the layout-size scenario ``hot_trip``. In CI
+the 35 runs reached 99.8% of the lines (3,484 of 3,490) and 99.9% of the branches (1,405 of
+1,406). The lowest file is ``gctp_timing_orbit.v``, at 97.8% of its lines and 98.1% of its
+branches. The coverage run of ``prescaler_accumulator`` takes 10^6 TBPs per item (``+events``
+in the list), against 2^24 in ``make test``, because its Verilator build runs it about 30 times
+slower than the simulator. A plusarg in the list, written after the seeds, applies to that run
+alone.
 
 Each run starts from a random state of its seed. It passes on its own assertions and testbench
 checks, because the model compared the same scenario in ``make test``. A top-level build registers
@@ -872,10 +877,10 @@ The proofs run SymbiYosys on the core at the formal size of 16 items, 8 terms, 2
 result, the engine, the induction length, PDR frame or bounded depth, the number of assertions, and
 the CPU and wall time. A task passes only when the prover reports a pass. A counterexample, an
 error, an induction that does not close, a process over ``FORMAL_CPU_LIMIT`` CPU seconds or a task
-over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 35
-CPU minutes. Our last run of ``make formal`` (``FORMAL_PARALLEL=3`` on eight cores, which other jobs
-kept at a load of about ten) passed all 26 tasks in 17.6 CPU minutes and 7.9 minutes. The longest
-task took 163 CPU seconds (``core p1_l1a_tav``).
+over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 40
+CPU minutes, which leaves room for a machine 1.7 times slower than the one of the figures below.
+The run of ``make formal`` in CI passed all 29 tasks in 23.1 CPU minutes and 4.2 minutes on eight
+cores. The longest task took about 200 CPU seconds (``core p1_l1a_tav``).
 
 Harness
 ~~~~~~~

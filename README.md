@@ -1,6 +1,6 @@
 # Grimstad-CTP
 
-Release 1.0.
+Release 1.0 with the hot-item rule.
 
 Grimstad-CTP is a central trigger processor IP block. On every bunch crossing it decides which
 collisions are kept, applies all dead-time, sends a 16-bit timing word to each of 32 ports and counts
@@ -56,9 +56,14 @@ Built and tested in this release, central build:
   bursts of L1As.
 - Frequency meter against the 100 MHz reference and busy monitor per port.
 - AXI4-Lite register block with shadow copies and host access to every table.
+- Hot-item rule: each item is counted in a chosen empty bunch group over windows of 2^m orbits
+  against a 16-bit threshold of its own. A window that reaches it sets the item's sticky flag one
+  orbit later, unless an orbit error touched the window or that orbit, and from the next block on
+  the item runs at its prescale times 2^k. The mask of raised items is fixed per block, kept with
+  the block's counter set and flagged in its block record, and a new menu clears the rule.
 
 Stand-alone build (`gctp_standalone`: 256 items, one partition, 8 input and 8 timing ports) from
-the same core, with:
+the same core, the hot-item rule included, with:
 
 - an SRAM pattern generator of 256 crossings that replaces the aligner output of chosen ports, once
   per orbit or in a loop from a start crossing;
@@ -126,20 +131,22 @@ Measured on this release with the make target named in each row.
 | latency, aligner output to timing word | exactly 8 crossings for every item, port and configuration | 8 crossings on every port for all 1,024 items over three configurations, and in every other top-level test | `make test-top_latency` |
 | counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random`, `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views | `make test-top_count_random` and likewise |
 | counting in the stand-alone build, the same check | zero mismatches | 0 mismatches in `sa_count_random` (three blocks of 2 to 3 orbits) | `make test-sa_count_random` |
+| hot-item rule against the model: counts, candidates, flags, masks and the raised TAPs | zero mismatches | 0 mismatches in `hot_trip`, `hot_threshold_max`, `hot_orbit_errors`, `hot_commit_clear`, `hot_menu` and `hot_windows` (layout size), `top_hot_trip` (full size), `sa_hot_slave`, and in `top_count_random` and `sa_count_random` with random hot-item settings, every counter and bin of every block read whole | `make test-hot_trip` and likewise |
 | slave-mode readout: upstream dead-time 0, an upstream L1A on every crossing, `tready` low | no record lost or duplicated with `SA_BUSY_THRESH` set for the round trip | 0 lost, 0 duplicated, `readout_overflow` clear, with links of 7 and 5 cycles, of 18 and 12 cycles, and of 0 and 30 cycles at the upstream phase that needs the most entries; with too small a threshold records are lost and `readout_overflow` is set, as the specification allows | `make test-sa_slave_readout`, `make test-sa_slave_readout_links`, `make test-standalone_slave_readout_links_max`, `make test-sa_slave_readout_small`, `make test-sa_slave_busy_drops` |
 | dead-time correction factors from counts and from per-bunch dead-time | reproduced exactly from the hardware counts, and agreeing within the test plan's binomial tolerance | both factors of every luminosity item reproduced to 1e-9; blocks cut by a re-lock are not checked for agreement | `make test-top_count_orbit_errors`, `make test-top_count_switch` |
 | prescale accuracy, random mode, 100,000 TBPs | within 3 sigma of 1/P | P = 1: exact; 1.5: -0.98 sigma; 7.25: -1.01 sigma; 1,000: -1.10 sigma | `make prescale-accuracy` |
 | prescale accuracy, deterministic mode | exact | floor(K/P) exactly for P = 1, 1.5, 7.25 and 1,000, and over 2^24 TBPs per item with the accumulators past 2^32 | `make prescale-accuracy`, `make test-prescaler_accumulator` |
+| prescale accuracy of raised items, random mode, 100,000 TBPs | within 3 sigma of 1/(P·2^k) | shift 1: P = 1: -0.04 sigma; 1.5: +1.78 sigma; 7.25: -1.95 sigma; 1,000: -0.42 sigma. Shift 3: -0.31, +0.18, -0.37 and +0.71 sigma; deterministic mode exactly floor(K/(P·2^k)) in both segments | `make prescale-accuracy` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
-| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 26 tasks pass in 19.8 CPU minutes and 3.5 minutes wall. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
-| deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation) and p6 (records) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.9% (3,209 of 3,213) and branches 99.9% (1,291 of 1,292) over the 33 runs of `dv/coverage/runs.list`, one of every registered testbench (5 of them top-level scenarios), which reach every point that all 122 CI runs reached; lowest file `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches; every model goal reached in the runs of `make test`, and all 11 cover properties of the checkers, each in the run that the test plan names; 149 line points and 38 branches excluded, each with its reason; 40.9 CPU minutes and 15.6 minutes wall with `JOBS=4` | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 43 rows of 16 units: 32 killed, 10 proved equivalent, 1 waived (m031, whose proof passes but takes about 22 CPU-minutes); 22.6 CPU minutes | `make mutants` |
-| CI time | about 30 minutes on 8 cores and at most 180 CPU minutes | 34.1 minutes wall and 176.3 CPU minutes for the six targets on a clean clone with an empty HOME, run before the last change to the readout builder (one vector register in its stage), whose tests, proofs, coverage and layout were rerun: lint 0.5, test 34.0, elab under 0.1, coverage 99.1, formal 19.9, mutants 22.7 (see the known issues) | `.ci/run` |
-| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +231.7 ps by the synthesis estimate, 2,131,244 cells, 290 RAM macros | `make synth` |
-| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +273.3 ps by the synthesis estimate, 863,523 cells, 260 RAM macros | `make synth` |
-| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, register block +783.4 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps, monitoring port +632 ps | `make synth-gctp_readout` and likewise |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 29 tasks pass in 23.1 CPU minutes and 4.2 minutes wall in CI. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) and hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
+| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.8% (3,484 of 3,490) and branches 99.9% (1,405 of 1,406) over the 35 runs of `dv/coverage/runs.list`, one of every registered testbench (6 of them top-level scenarios); lowest files `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches, `gctp_prescaler.v` at 98.2% and `gctp_hot_items.v` at 99.0% of lines; every model goal reached in the runs of `make test`, and all 17 cover properties of the test plan, each in the run that it names; 149 line points and 38 branches excluded, each with its reason; 53.7 CPU minutes and 14.9 minutes wall in CI | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 55 rows of 17 units: 42 killed, 11 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 18.1 CPU minutes in CI with m030 still proved in the run | `make mutants` |
+| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 34.3 minutes wall and 152.2 CPU minutes for the six targets on a clean clone with an empty HOME (lint 0.8, test 56.4, elab under 0.1, coverage 53.7, formal 23.1, mutants 18.1), before the two cuts that followed it: m030 waived, and 10^6 instead of 2^24 TBPs for the accumulator testbench in the coverage run. Not met (see the known issues) | `.ci/run` |
+| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +332.9 ps by the synthesis estimate, 2,332,814 cells, 290 RAM macros | `make synth` |
+| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +29.6 ps by the synthesis estimate, on the orbit counter's increment, 908,779 cells, 260 RAM macros | `make synth` |
+| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | hot-item unit +944.0 ps (152,471 cells), prescaler +442.3 ps, monitoring port +646.5 ps, register block +894.4 ps, readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps | `make synth-gctp_hot_items` and likewise |
 
 ### Layout
 
@@ -159,19 +166,20 @@ build also runs the `gate_level` scenario of the top-level testbench against the
 states from unknown values. The same scenario runs on the RTL at both sizes in CI
 (`top_pnr_gate_level`, `sa_pnr_gate_level`).
 
-Figures of `make pnr` (both builds, 11.5 minutes on eight cores), on this release's RTL:
+Figures of `make pnr` (both builds, about 25 minutes with six cores for the router while
+other jobs ran), on the RTL with the hot-item rule:
 
 | figure | stand-alone | central |
 | --- | --- | --- |
-| cells after synthesis | 274,556 | 266,897 |
-| worst setup slack after synthesis, WC (ps) | +20.4 | -208.3 |
-| cells after routing (no taps or fillers) | 324,095 | 308,510 |
-| cell and macro area / die area (um2) | 103,353 / 284,063 | 95,680 / 264,156 |
+| cells after synthesis | 287,753 | 279,981 |
+| worst setup slack after synthesis, WC (ps) | +78.4 | -84.2 |
+| cells after routing (no taps or fillers) | 336,571 | 318,452 |
+| cell and macro area / die area (um2) | 105,169 / 289,421 | 97,238 / 269,419 |
 | RAM macros | 31 | 29 |
-| worst setup / hold slack, WC (ps) | +372.1 / +48.2 | +378.6 / +50.2 |
-| worst setup / hold slack, BC (ps) | +1015.3 / +6.0 | +970.5 / +9.6 |
+| worst setup / hold slack, WC (ps) | +321.2 / +51.9 | +477.7 / +54.5 |
+| worst setup / hold slack, BC (ps) | +929.1 / +7.8 | +1024.4 / +7.6 |
 | unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| synthesized netlist equal to RTL, unit by unit | 19 of 19 units proved | 17 of 17 units proved |
+| synthesized netlist equal to RTL, unit by unit | 20 of 20 units proved | 18 of 18 units proved |
 | routed netlist equal to synthesized netlist | proved | proved |
 | control outputs known after reset from an unknown start | yes | yes |
 | `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed, 42,084 cycles, 0 mismatches |
@@ -182,20 +190,27 @@ judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: `.ci/run` took 34.1 minutes and 176.3 CPU minutes on this 8-core machine, inside the
-  180 CPU minutes but over the aim of about 30 minutes, with little margin. An earlier run of the
-  same targets took about 1.3 times the CPU time on the integration machine, where this run would
-  pass 180. `make coverage` takes more than half of it, because it runs every top-level scenario
-  and the model a second time in Verilator, where the full-size design simulates about twice as
-  slowly as in the simulator of `make test`; a profile puts 97% of that time in the design's own
-  code. On 2 cores the run is expected to need about 90 minutes at this machine's speed.
-- Layout size: the reduced builds have 274,556 (stand-alone) and 266,897 (central) cells after synthesis, against the aim
-  of about 150,000, after a second attempt. The histogrammer, monitoring port, readout builder and
+- CI time: `.ci/run` took 34.3 minutes and 152.2 CPU minutes on this 8-core machine, against the
+  aim of about 20 minutes and the limit of 120 CPU minutes. The same targets before the cuts of
+  this release took 280.8 CPU minutes on a machine of this kind. The cuts: coverage from a chosen
+  set of 35 runs with the model's goals taken from `make test` (53.7 CPU minutes from 160.9),
+  faster proof engines, and each mutant against the shortest test that kills it. After the
+  measured run, m030 was waived (about 7 CPU minutes of proof) and the accumulator testbench runs
+  10^6 TBPs per item in the coverage run (about 5 CPU minutes), so about 140 CPU minutes are
+  expected; the whole run was not repeated. What remains is mostly simulation: `make test` spends
+  56.4 CPU minutes, 50.6 of them in the simulator on the full-size top-level scenarios, and the
+  coverage builds about 37 CPU minutes compiling every registered testbench in Verilator. On 2
+  cores the run would need about 75 minutes at this machine's speed.
+- Layout size: the reduced builds have 287,753 (stand-alone) and 279,981 (central) cells after
+  synthesis, against the aim of about 150,000, after a second attempt. The histogrammer, monitoring port, readout builder and
   register file barely shrink with the parameters, and fewer items or input ports take the counter
   banks below 4,096 bits, so that they become flops: the stand-alone build at 32 items and 2 input
   ports gave 271,878 cells. No unit was laid out alone at full size.
-- Layout hold margin: the worst hold slack at the BC corner is +6.0 ps (stand-alone) and +9.6 ps
+- Layout hold margin: the worst hold slack at the BC corner is +7.8 ps (stand-alone) and +7.6 ps
   (central). It is positive, but leaves little margin.
+- Full-size synthesis margin: the stand-alone build's worst setup slack by the synthesis estimate
+  is +29.6 ps, on the orbit counter's 32-bit increment in the timing unit, which synthesis built
+  as a chain. It was +273.3 ps before the hot-item unit loaded `orbit_number`.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
   other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
   synthesized build against the RTL gave no answer in 900 s. The jobs list both clocks, so
@@ -210,9 +225,11 @@ judge clock-domain crossings or glitches, because both clocks are listed.
 - The records proof treats the store's slots as free values, so it holds for any slot state, but
   no cover trace with the real slot allocator reaches the store at its limit. That would need about
   800 cycles. A full queue of 16 records with `tready` low and readout busy is reached.
-- Mutant m031 (counter engine) is waived: its equivalence proof passes, but it takes about 22
-  CPU-minutes, more than the mutant run can spend. On a loaded machine `make mutants-equivalence`
-  runs past its 1,800 s limit on it.
+- Mutants m030 (register decode) and m031 (counter engine) are waived, which uses both waivers:
+  their equivalence proofs pass, but take about 7 and 22 CPU minutes, more than the mutant run can
+  spend. On a loaded machine `make mutants-equivalence` runs past its 1,800 s limit on m031. Rows
+  m053 to m056 were drawn on the prescaler lane and the monitoring port, on lines that the
+  hot-item rule did not change, because the draw selects files, not lines.
 - The block-record queue keeps a record that arrives as a full queue gives one up, but the arrival
   cycle is not visible at the ports. `sa_mon_record_queue` reaches the case and checks every later
   read, in `make test-long` only.
@@ -229,3 +246,12 @@ judge clock-domain crossings or glitches, because both clocks are listed.
   in phases 1 to 8.
 - The register block's and the stand-alone units' unit-test models were written by the designers
   of those units from the specification.
+- Hot-item rule: no run reaches a commit in the cycle in which a window's candidates move to the
+  waiting register (a following orbit of one event, ended by a re-lock), so that path of the unit
+  is not shown to be exercised. The unit test finds a `HOT_FLAG` or `HOT_MASK` read that is never
+  answered only through its cycle watchdog, since the specification gives no bound for it. The
+  model accepts either value for a read that samples the commit cycle, which the control port
+  never produces.
+- The top-level testbench registers the hot-item scenarios after its main block, so that adding
+  them left the random stream of every earlier scenario as it was. A scenario registered before
+  the main block changes the stimulus of every random scenario of the same seed.
