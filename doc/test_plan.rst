@@ -879,7 +879,7 @@ the CPU and wall time. A task passes only when the prover reports a pass. A coun
 error, an induction that does not close, a process over ``FORMAL_CPU_LIMIT`` CPU seconds or a task
 over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 40
 CPU minutes, which leaves room for a machine 1.7 times slower than the one of the figures below.
-The run of ``make formal`` in CI passed all 29 tasks in 23.1 CPU minutes and 4.2 minutes on eight
+The run of ``make formal`` in CI passed all 29 tasks in 22.9 CPU minutes and 4.1 minutes on eight
 cores. The longest task took about 200 CPU seconds (``core p1_l1a_tav``).
 
 Harness

@@ -139,11 +139,11 @@ Measured on this release with the make target named in each row.
 | prescale accuracy of raised items, random mode, 100,000 TBPs | within 3 sigma of 1/(P·2^k) | shift 1: P = 1: -0.04 sigma; 1.5: +1.78 sigma; 7.25: -1.95 sigma; 1,000: -0.42 sigma. Shift 3: -0.31, +0.18, -0.37 and +0.71 sigma; deterministic mode exactly floor(K/(P·2^k)) in both segments | `make prescale-accuracy` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
-| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 29 tasks pass in 23.1 CPU minutes and 4.2 minutes wall in CI. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 29 tasks pass in 22.9 CPU minutes and 4.1 minutes wall in CI. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) and hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.8% (3,484 of 3,490) and branches 99.9% (1,405 of 1,406) over the 35 runs of `dv/coverage/runs.list`, one of every registered testbench (6 of them top-level scenarios); lowest files `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches, `gctp_prescaler.v` at 98.2% and `gctp_hot_items.v` at 99.0% of lines; every model goal reached in the runs of `make test`, and all 17 cover properties of the test plan, each in the run that it names; 149 line points and 38 branches excluded, each with its reason; 53.7 CPU minutes and 14.9 minutes wall in CI | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 55 rows of 17 units: 42 killed, 11 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 18.1 CPU minutes in CI with m030 still proved in the run | `make mutants` |
-| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 34.3 minutes wall and 152.2 CPU minutes for the six targets on a clean clone with an empty HOME (lint 0.8, test 56.4, elab under 0.1, coverage 53.7, formal 23.1, mutants 18.1), before the two cuts that followed it: m030 waived, and 10^6 instead of 2^24 TBPs for the accumulator testbench in the coverage run. Not met (see the known issues) | `.ci/run` |
+| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.8% (3,484 of 3,490) and branches 99.9% (1,405 of 1,406) over the 35 runs of `dv/coverage/runs.list`, one of every registered testbench (6 of them top-level scenarios); lowest files `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches, `gctp_prescaler.v` at 98.2% and `gctp_hot_items.v` at 99.0% of lines; every model goal reached in the runs of `make test`, and all 17 cover properties of the test plan, each in the run that it names; 149 line points and 38 branches excluded, each with its reason; 48.1 CPU minutes and 9.5 minutes wall in CI | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 55 rows of 17 units: 42 killed, 11 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 12.1 CPU minutes in CI | `make mutants` |
+| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 26.1 minutes wall and 133.2 CPU minutes for the six targets on a clean clone with an empty HOME: lint 0.8, test 49.2, elab 0.1, coverage 48.1, formal 23.0, mutants 12.1. Not met (see the known issues) | `.ci/run` |
 | synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +332.9 ps by the synthesis estimate, 2,332,814 cells, 290 RAM macros | `make synth` |
 | synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +29.6 ps by the synthesis estimate, on the orbit counter's increment, 908,779 cells, 260 RAM macros | `make synth` |
 | unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | hot-item unit +944.0 ps (152,471 cells), prescaler +442.3 ps, monitoring port +646.5 ps, register block +894.4 ps, readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps | `make synth-gctp_hot_items` and likewise |
@@ -190,20 +190,18 @@ judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: `.ci/run` took 34.3 minutes and 152.2 CPU minutes on this 8-core machine, against the
+- CI time: `.ci/run` took 26.1 minutes and 133.2 CPU minutes on this 8-core machine, against the
   aim of about 20 minutes and the limit of 120 CPU minutes. The same targets before the cuts of
   this release took 280.8 CPU minutes on a machine of this kind. The cuts: coverage from a chosen
-  set of 35 runs with the model's goals taken from `make test` (53.7 CPU minutes from 160.9),
-  faster proof engines, and each mutant against the shortest test that kills it. After the
-  measured run, m030 was waived (about 7 CPU minutes of proof) and the accumulator testbench runs
-  10^6 TBPs per item in the coverage run (about 5 CPU minutes), so about 140 CPU minutes are
-  expected; the whole run was not repeated. What remains is mostly simulation: `make test` spends
-  56.4 CPU minutes, 50.6 of them in the simulator on the full-size top-level scenarios, and the
-  coverage builds about 37 CPU minutes compiling every registered testbench in Verilator. On 2
-  cores the run would need about 75 minutes at this machine's speed.
+  set of 35 runs with the model's goals taken from `make test` (48.1 CPU minutes from 160.9),
+  faster proof engines, each mutant against the shortest test that kills it, proofs before tests
+  for mutants with a proof job, and m030 waived. What remains is mostly simulation: `make test`
+  spends 49.2 CPU minutes, most of them in the simulator on the full-size top-level scenarios, and
+  the coverage builds about 37 CPU minutes compiling every registered testbench in Verilator. On 2
+  cores the run would need about 70 minutes at this machine's speed.
 - Layout size: the reduced builds have 287,753 (stand-alone) and 279,981 (central) cells after
-  synthesis, against the aim of about 150,000, after a second attempt. The histogrammer, monitoring port, readout builder and
-  register file barely shrink with the parameters, and fewer items or input ports take the counter
+  synthesis, against the aim of about 150,000, after a second attempt. The histogrammer,
+  monitoring port, readout builder and register file barely shrink with the parameters, and fewer items or input ports take the counter
   banks below 4,096 bits, so that they become flops: the stand-alone build at 32 items and 2 input
   ports gave 271,878 cells. No unit was laid out alone at full size.
 - Layout hold margin: the worst hold slack at the BC corner is +7.8 ps (stand-alone) and +7.6 ps
