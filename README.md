@@ -201,9 +201,9 @@ judge clock-domain crossings or glitches, because both clocks are listed.
   cores the run would need about 70 minutes at this machine's speed.
 - Layout size: the reduced builds have 287,753 (stand-alone) and 279,981 (central) cells after
   synthesis, against the aim of about 150,000, after a second attempt. The histogrammer,
-  monitoring port, readout builder and register file barely shrink with the parameters, and fewer items or input ports take the counter
-  banks below 4,096 bits, so that they become flops: the stand-alone build at 32 items and 2 input
-  ports gave 271,878 cells. No unit was laid out alone at full size.
+  monitoring port, readout builder and register file barely shrink with the parameters, and fewer
+  items or input ports take the counter banks below 4,096 bits, so that they become flops: the
+  stand-alone build at 32 items and 2 input ports gave 271,878 cells (before the hot-item rule). No unit was laid out alone at full size.
 - Layout hold margin: the worst hold slack at the BC corner is +7.8 ps (stand-alone) and +7.6 ps
   (central). It is positive, but leaves little margin.
 - Full-size synthesis margin: the stand-alone build's worst setup slack by the synthesis estimate
