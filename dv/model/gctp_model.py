@@ -3,7 +3,7 @@ import argparse
 import bisect
 import json
 import sys
-from collections import deque
+from operator import itemgetter
 
 import numpy as np
 
@@ -80,19 +80,25 @@ def xorshift_np(y):
     return y
 
 
+JUMPS = {}
+
+
 def xorshift_jump(steps):
     """Columns of the xorshift map applied `steps` times, one per state bit."""
-    cols = (np.uint32(1) << np.arange(32, dtype=np.uint32)).astype(np.uint32)
-    for _ in range(steps):
-        cols = xorshift_np(cols.copy())
-    return cols
+    if steps not in JUMPS:
+        cols = (np.uint32(1) << np.arange(32, dtype=np.uint32)).astype(np.uint32)
+        for _ in range(steps):
+            cols = xorshift_np(cols.copy())
+        cols.flags.writeable = False
+        JUMPS[steps] = cols
+    return JUMPS[steps]
 
 
 def apply_columns(cols, states):
-    out = np.zeros_like(states)
-    for bit in range(32):
-        out ^= np.where((states >> np.uint32(bit)) & np.uint32(1), cols[bit], np.uint32(0))
-    return out
+    shape = (32,) + (1,) * states.ndim
+    bits = (states[None] >> np.arange(32, dtype=np.uint32).reshape(shape)) & np.uint32(1)
+    terms = np.where(bits != 0, cols.reshape(shape), np.uint32(0))
+    return np.bitwise_xor.reduce(terms, axis=0).astype(states.dtype)
 
 
 def xorshift_sequence(seeds, count, stride=128):
@@ -166,6 +172,27 @@ def factor_tolerance(f, taps):
     return 6.0 * np.sqrt(f * (1.0 - f) / taps) + 1.0 / taps
 
 
+BEAT_COUNTS = {kind: "mon_%s_beats" % kind for kind in ("closed", "hist", "packed", "mask")}
+
+
+class BeatPlace:
+    """Name of a monitoring beat in messages, made only when one is written."""
+
+    __slots__ = ("burst", "n", "addr", "valid")
+
+    def __init__(self, burst, n, addr, valid):
+        self.burst = burst
+        self.n = n
+        self.addr = addr
+        self.valid = valid
+
+    def __str__(self):
+        return "%s beat %d (0x%06x, cycle %d)" % (self.burst, self.n, self.addr, self.valid)
+
+    def __add__(self, text):
+        return str(self) + text
+
+
 # LOG PARSING
 class Stimulus:
     def __init__(self):
@@ -218,117 +245,249 @@ def hex_field(text, bits, digits=None):
     return value
 
 
+STIM_FIELDS = {"I": 6, "S": 2, "O": 2, "B": 3, "C": 3, "U": 4, "WR": 7, "RD": 6, "RST": 3,
+               "REFRST": 3, "ABORT": 4, "END": 2, "LOAD": 4}
+
+
+WORD_DTYPE = [("cycle", np.int64), ("port", np.int64), ("data", np.uint32), ("tag", np.uint32),
+              ("par", np.uint32)]
+NOT_A_DIGIT = 255
+DIGITS = np.full(256, NOT_A_DIGIT, dtype=np.uint8)
+DIGITS[np.frombuffer(b"0123456789abcdef", dtype=np.uint8)] = np.arange(16, dtype=np.uint8)
+
+
+def _digits(buf, positions, base):
+    """Digit values at the positions, and whether each is a digit of the base."""
+    values = DIGITS[buf[positions]]
+    return values, values < base
+
+
+def quick_words(raw, in_ports):
+    """Input words of a stimulus log read as arrays, and the other lines with their numbers.
+
+    Only lines "I CYCLE PORT DATA TAG PARITY" in the testbench's own format (8 and 3 lower-case
+    hex digits) are read this way. None when any line starting with "I " is not, or the text
+    is not plain ASCII with "\\n" line ends, so that the caller reads every line by itself."""
+    buf = np.frombuffer(raw, dtype=np.uint8)
+    if len(buf) == 0 or buf[-1] != ord("\n") or buf.max() >= 128 or (buf == ord("\r")).any():
+        return None
+    ends = np.flatnonzero(buf == ord("\n"))
+    starts = np.concatenate([[0], ends[:-1] + 1])
+    last = len(buf) - 1
+    word = (ends - starts >= 2) & (buf[starts] == ord("I")) \
+        & (buf[np.minimum(starts + 1, last)] == ord(" "))
+    first, end = starts[word], ends[word]
+    if len(first) and (end - first < 20).any():
+        return None
+
+    # fixed fields from the end of the line
+    ok = np.ones(len(first), dtype=bool)
+    for gap in (2, 6, 15):
+        ok &= buf[end - gap] == ord(" ")
+    parity, good = _digits(buf, end - 1, 2)
+    ok &= good
+    data = np.zeros(len(first), dtype=np.uint32)
+    for n in range(8):
+        value, good = _digits(buf, end - 14 + n, 16)
+        data = data << np.uint32(4) | value
+        ok &= good
+    tag = np.zeros(len(first), dtype=np.uint32)
+    for n in range(3):
+        value, good = _digits(buf, end - 5 + n, 16)
+        tag = tag << np.uint32(4) | value
+        ok &= good
+
+    # port of one to three digits, then the crossing cycle
+    space = np.full(len(first), -1, dtype=np.int64)
+    for width in (3, 2, 1):
+        space = np.where(buf[end - 16 - width] == ord(" "), end - 16 - width, space)
+    ok &= (space >= first + 3)
+    space = np.where(ok, space, end - 17)
+    port = np.zeros(len(first), dtype=np.int64)
+    cycle = np.zeros(len(first), dtype=np.int64)
+    for field, lo, hi in ((port, space + 1, end - 15), (cycle, first + 2, space)):
+        size = hi - lo
+        ok &= size <= 15
+        for n in range(int(size.max()) if len(size) else 0):
+            inside = n < size
+            value, good = _digits(buf, np.where(inside, lo + n, lo), 10)
+            field[inside] = field[inside] * 10 + value[inside]
+            ok &= good | ~inside
+    if not ok.all() or (port >= in_ports).any():
+        return None
+    words = np.zeros(len(first), dtype=WORD_DTYPE)
+    words["cycle"] = cycle
+    words["port"] = port
+    words["data"] = data
+    words["tag"] = tag
+    words["par"] = parity
+    text = raw.decode("ascii")
+    others = [(int(n) + 1, text[starts[n]:ends[n]]) for n in np.flatnonzero(~word)]
+    return words, others
+
+
 def parse_logs(stim_path, out_path):
-    st = Stimulus()
-    build, st.build_error = read_build(stim_path)
-    st.build = build or rm.CENTRAL
+    build, build_error = read_build(stim_path)
+    with open(stim_path, "rb") as f:
+        quick = quick_words(f.read(), (build or rm.CENTRAL).in_ports)
+    st = None
+    for bulk in (True, False):
+        if bulk and quick is None:
+            continue
+        st = Stimulus()
+        st.build = build or rm.CENTRAL
+        st.build_error = build_error
+        if bulk:
+            if _parse_stimulus(st, stim_path, quick[1], build, words_done=True):
+                st.words = quick[0]
+                break
+        else:
+            with open(stim_path) as f:
+                _parse_stimulus(st, stim_path, enumerate(f, 1), build, words_done=False)
+    _parse_output(st, out_path)
+    return st
+
+
+def _parse_stimulus(st, stim_path, lines, build, words_done):
+    """Reads numbered stimulus lines into st. With words_done the input words are read already,
+    and an input word line that turns up makes it return False."""
     ports = st.build.tw_ports
-    with open(stim_path) as f:
-        for number, line in enumerate(f, 1):
-            fields = line.split()
-            if not fields or fields[0].startswith("#"):
-                continue
-            tag = fields[0]
-            try:
-                if tag == "BUILD":
-                    if number != 1 or build is None:
-                        raise ValueError(tag)
-                    continue
-                if tag == "I":
-                    port = int(fields[2])
-                    if not 0 <= port < st.build.in_ports:
-                        raise ValueError("port")
-                    st.words.append((int(fields[1]), port, hex_field(fields[3], 32),
-                                     hex_field(fields[4], 12), int(fields[5])))
-                elif tag == "S":
-                    st.strobes.append(int(fields[1]))
-                elif tag == "O":
-                    st.orbits.append(int(fields[1]))
-                elif tag == "B":
-                    st.busy.append((int(fields[1]), hex_field(fields[2], ports)))
-                elif tag == "C":
-                    st.cal.append((int(fields[1]), hex_field(fields[2], 3 * ports)))
-                elif tag == "U":
-                    if not st.build.standalone or fields[2] not in ("0", "1"):
-                        raise ValueError(tag)
-                    st.upstream.append((int(fields[1]), int(fields[2]), hex_field(fields[3], 16)))
-                elif tag == "WR":
-                    st.writes.append(dict(issue=int(fields[1]), time=int(fields[2]),
-                                          addr=int(fields[3], 16), data=int(fields[4], 16),
-                                          strb=int(fields[5], 16), resp=int(fields[6])))
-                elif tag == "RD":
-                    unknown = fields[4].lower() == "x"
-                    st.reads.append(dict(issue=int(fields[1]), time=int(fields[2]),
-                                         addr=int(fields[3], 16),
-                                         data=None if unknown else int(fields[4], 16),
-                                         resp=int(fields[5])))
-                elif tag == "RST":
-                    st.resets.append((int(fields[1]), int(fields[2])))
-                elif tag == "REFRST":
-                    st.ref_resets.append((int(fields[1]), int(fields[2])))
-                elif tag == "ABORT":
-                    st.aborts.append((int(fields[1]), fields[2], int(fields[3], 16)))
-                elif tag == "MARK":
-                    st.marks.append((int(fields[1]), " ".join(fields[2:])))
-                elif tag == "LOAD":
-                    st.loads.append((int(fields[1]), int(fields[2], 16), hex_field(fields[3], 32)))
-                elif tag == "END":
-                    st.end = int(fields[1])
-                else:
-                    raise ValueError(tag)
-                if tag not in ("MARK",) and len(fields) > {"I": 6, "S": 2, "O": 2, "B": 3, "C": 3,
-                                                           "U": 4,
-                                                           "WR": 7, "RD": 6, "RST": 3, "REFRST": 3,
-                                                           "ABORT": 4, "END": 2, "LOAD": 4}[tag]:
+    in_ports = st.build.in_ports
+    words = st.words
+    strobes = st.strobes
+    for number, line in lines:
+        fields = line.split()
+        if not fields:
+            continue
+        tag = fields[0]
+        try:
+            # the two commonest lines first
+            if tag == "I":
+                if words_done:
+                    return False
+                port = int(fields[2])
+                if not 0 <= port < in_ports:
+                    raise ValueError("port")
+                data = int(fields[3], 16)
+                crossing_tag = int(fields[4], 16)
+                if data >> 32 or crossing_tag >> 12:
+                    raise ValueError("width")
+                words.append((int(fields[1]), port, data, crossing_tag, int(fields[5])))
+                if len(fields) > 6:
                     raise ValueError("extra fields")
-            except (ValueError, IndexError):
-                st.bad_lines.append("%s:%d: %s" % (stim_path, number, line.rstrip()))
+                continue
+            if tag == "S":
+                strobes.append(int(fields[1]))
+                if len(fields) > 2:
+                    raise ValueError("extra fields")
+                continue
+            if tag.startswith("#"):
+                continue
+            if tag == "BUILD":
+                if number != 1 or build is None:
+                    raise ValueError(tag)
+                continue
+            if tag == "O":
+                st.orbits.append(int(fields[1]))
+            elif tag == "B":
+                st.busy.append((int(fields[1]), hex_field(fields[2], ports)))
+            elif tag == "C":
+                st.cal.append((int(fields[1]), hex_field(fields[2], 3 * ports)))
+            elif tag == "U":
+                if not st.build.standalone or fields[2] not in ("0", "1"):
+                    raise ValueError(tag)
+                st.upstream.append((int(fields[1]), int(fields[2]), hex_field(fields[3], 16)))
+            elif tag == "WR":
+                st.writes.append(dict(issue=int(fields[1]), time=int(fields[2]),
+                                      addr=int(fields[3], 16), data=int(fields[4], 16),
+                                      strb=int(fields[5], 16), resp=int(fields[6])))
+            elif tag == "RD":
+                unknown = fields[4].lower() == "x"
+                st.reads.append(dict(issue=int(fields[1]), time=int(fields[2]),
+                                     addr=int(fields[3], 16),
+                                     data=None if unknown else int(fields[4], 16),
+                                     resp=int(fields[5])))
+            elif tag == "RST":
+                st.resets.append((int(fields[1]), int(fields[2])))
+            elif tag == "REFRST":
+                st.ref_resets.append((int(fields[1]), int(fields[2])))
+            elif tag == "ABORT":
+                st.aborts.append((int(fields[1]), fields[2], int(fields[3], 16)))
+            elif tag == "MARK":
+                st.marks.append((int(fields[1]), " ".join(fields[2:])))
+                continue
+            elif tag == "LOAD":
+                st.loads.append((int(fields[1]), int(fields[2], 16), hex_field(fields[3], 32)))
+            elif tag == "END":
+                st.end = int(fields[1])
+            else:
+                raise ValueError(tag)
+            if len(fields) > STIM_FIELDS[tag]:
+                raise ValueError("extra fields")
+        except (ValueError, IndexError):
+            st.bad_lines.append("%s:%d: %s" % (stim_path, number, line.rstrip()))
+    return True
+
+
+def _parse_output(st, out_path):
+    ports = st.build.tw_ports
+    tw_bits = 16 * ports
+    tw_digits = 4 * ports
+    bursts = st.mon_bursts
     with open(out_path) as f:
         for number, line in enumerate(f, 1):
             fields = line.split()
-            if not fields or fields[0].startswith("#"):
+            if not fields:
                 continue
+            tag = fields[0]
+            size = len(fields)
             try:
-                if fields[0] == "TW" and len(fields) == 3:
-                    st.tw.append((int(fields[1]), hex_field(fields[2], 16 * ports, 4 * ports)))
-                elif fields[0] == "TWX" and len(fields) == 2:
-                    st.twx.append(int(fields[1]))
-                elif fields[0] == "R" and len(fields) == 4:
-                    st.stream.append((int(fields[1]), int(fields[2]), int(fields[3], 16)))
-                elif fields[0] == "MAR" and len(fields) == 7:
-                    st.mon_bursts.append(dict(time=int(fields[1]), id=int(fields[2], 16),
-                                              addr=int(fields[3], 16), len=int(fields[4]),
-                                              size=int(fields[5]), burst=int(fields[6]),
-                                              beats=[]))
-                elif fields[0] == "MRB" and len(fields) == 6 and st.mon_bursts:
+                # the two commonest lines first
+                if tag == "MRB" and size == 6 and bursts:
                     unknown = fields[5].lower() == "x"
-                    st.mon_bursts[-1]["beats"].append(
+                    bursts[-1]["beats"].append(
                         (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]),
                          None if unknown else int(fields[5], 16)))
-                elif fields[0] == "MRX" and len(fields) == 2:
+                elif tag == "TW" and size == 3:
+                    if len(fields[2]) != tw_digits:
+                        raise ValueError("width")
+                    value = int(fields[2], 16)
+                    if value >> tw_bits:
+                        raise ValueError("width")
+                    st.tw.append((int(fields[1]), value))
+                elif tag.startswith("#"):
+                    continue
+                elif tag == "TWX" and size == 2:
+                    st.twx.append(int(fields[1]))
+                elif tag == "R" and size == 4:
+                    st.stream.append((int(fields[1]), int(fields[2]), int(fields[3], 16)))
+                elif tag == "MAR" and size == 7:
+                    bursts.append(dict(time=int(fields[1]), id=int(fields[2], 16),
+                                       addr=int(fields[3], 16), len=int(fields[4]),
+                                       size=int(fields[5]), burst=int(fields[6]), beats=[]))
+                elif tag == "MRX" and size == 2:
                     st.mon_aborts.append(int(fields[1]))
-                elif fields[0] == "MW" and len(fields) == 7:
+                elif tag == "MW" and size == 7:
                     st.mon_writes.append(dict(time=int(fields[1]), answered=int(fields[2]),
                                               id=int(fields[3], 16), addr=int(fields[4], 16),
                                               len=int(fields[5]), resp=int(fields[6])))
-                elif fields[0] == "MWX" and len(fields) == 2:
+                elif tag == "MWX" and size == 2:
                     st.mon_aborts.append(int(fields[1]))
-                elif fields[0] == "F" and len(fields) == 6:
+                elif tag == "F" and size == 6:
                     st.factors.append(dict(time=int(fields[1]), block=int(fields[2]),
                                            item=int(fields[3]), items=float(fields[4]),
                                            bunches=float(fields[5])))
-                elif fields[0] == "BO" and len(fields) == 3 and st.build.standalone \
+                elif tag == "BO" and size == 3 and st.build.standalone \
                         and fields[2].lower() in ("0", "1", "x"):
                     st.busy_out.append((int(fields[1]),
                                         None if fields[2].lower() == "x" else int(fields[2])))
-                elif fields[0] == "Q" and len(fields) == 3:
+                elif tag == "Q" and size == 3:
                     st.irq.append((int(fields[1]),
                                    None if fields[2].lower() == "x" else int(fields[2])))
                 else:
-                    raise ValueError(fields[0])
+                    raise ValueError(tag)
             except (ValueError, IndexError):
                 st.bad_lines.append("%s:%d: %s" % (out_path, number, line.rstrip()))
-    return st
 
 
 # SEGMENTS
@@ -790,21 +949,13 @@ class Model:
     def _timing_pass(self, seg):
         K = self.K
         t0 = seg.t0
-        self.x = np.full(K, -1, dtype=np.int64)
-        self.pred1 = np.full(K, -1, dtype=np.int64)
-        self.pred2 = np.full(K, -1, dtype=np.int64)
-        self.orbit_no = np.zeros(K, dtype=np.int64)
-        self.block_of = np.full(K, -1, dtype=np.int64)
+        self.rows = []
+        self.arm_addr = self.b.reg_addr("LB_ARM")
         self.ob = np.zeros(K, dtype=bool)
         self.bcr = np.zeros(K, dtype=bool)
         self.ecr = np.zeros((K, self.b.parts), dtype=bool)
         self.guard = np.zeros((K, self.b.parts), dtype=bool)
         self.ondemand = np.zeros((K, self.b.parts), dtype=bool)
-        self.hist = {name: np.zeros(K, dtype=np.int64) for name in
-                     ("ORBIT_NUMBER", "EARLY_ORBITS", "MISSING_ORBITS", "RELOCKS", "LB_NUMBER",
-                      "LB_STATUS", "LB_CLOSED_NUMBER", "LB_CLOSED_FIRST_ORBIT",
-                      "LB_CLOSED_ORBITS", "TIM_STATUS", "LB_ARM", "LB_CMD", "CROSSING",
-                      "PHASE_ERRORS")}
         self.blocks = []
         self.records = []  # (first crossing of the next block, (number, first orbit, orbits))
         self.orbit_err = np.zeros(K, dtype=np.int64)  # orbit errors of each event
@@ -841,12 +992,15 @@ class Model:
             phase_err_at[int(c)] += 1
         phase_err_cum = np.cumsum(phase_err_at)
         self._slave_timing_start(K)
+        ondemand = []
+        ondemand_of = itemgetter(*[self.b.reg_addr("PART_ONDEMAND", q)
+                                   for q in range(self.b.parts)])
+        bcr_addr = self.b.reg_addr("BCR_CTRL")
         x = -1
         for k in range(K):
             tp = t0 + PHASES * k
             self._host_until(tp, k)
-            for q in range(self.b.parts):
-                self.ondemand[k, q] = bool(self.regs.get("PART_ONDEMAND", q) & 1)
+            ondemand.append(ondemand_of(self.regs.value))
             if self.b.standalone:
                 pulse = self._orbit_pulse(k, tp) and k > 0
             else:
@@ -983,7 +1137,7 @@ class Model:
                     ecr_pending[q] = None
 
             # BCR
-            bcr_ctrl = self.regs.get("BCR_CTRL")
+            bcr_ctrl = self.regs.value[bcr_addr]
             if x == (bcr_ctrl & 0xFFF) and (bcr_ctrl >> 16 & 1 or self.bcr_request):
                 self.bcr[k] = True
                 self.bcr_request = False
@@ -992,6 +1146,9 @@ class Model:
                          self.waiting, self.decided, closed, ob, phase_err_cum[k])
 
         self._host_until(seg.end - 1, K)
+        self._history()
+        if K:
+            self.ondemand[:] = np.array(ondemand, dtype=np.int64).reshape(K, -1) & 1 != 0
         locked = self.x >= 0
         self.locked = locked
         prev1 = np.concatenate([[-1], self.x[:-1]])
@@ -1012,29 +1169,32 @@ class Model:
             return False
         raise ModelError("decision at crossing %d while the drain may still run" % k)
 
+    HISTORY = ("ORBIT_NUMBER", "EARLY_ORBITS", "MISSING_ORBITS", "RELOCKS", "LB_NUMBER",
+               "LB_STATUS", "LB_CLOSED_NUMBER", "LB_CLOSED_FIRST_ORBIT", "LB_CLOSED_ORBITS",
+               "TIM_STATUS", "LB_ARM", "LB_CMD", "CROSSING", "PHASE_ERRORS")
+
     def _record(self, k, x, orbit_number, block_number, early, missing, relocks, waiting,
                 decided, closed, ob, phase_errors):
-        self.x[k] = x if self.lock is not None else -1
-        self.orbit_no[k] = orbit_number
-        self.block_of[k] = len(self.blocks) - 1 if self.lock is not None else -1
-        h = self.hist
-        h["ORBIT_NUMBER"][k] = orbit_number
-        h["EARLY_ORBITS"][k] = early
-        h["MISSING_ORBITS"][k] = missing
-        h["RELOCKS"][k] = relocks
-        h["LB_NUMBER"][k] = block_number
-        h["LB_STATUS"][k] = int(waiting) | int(self.unreleased) << 1 | int(decided) << 2
-        h["LB_CLOSED_NUMBER"][k] = closed[0]
-        h["LB_CLOSED_FIRST_ORBIT"][k] = closed[1]
-        h["LB_CLOSED_ORBITS"][k] = closed[2]
-        h["TIM_STATUS"][k] = 1 | int(self.lock is not None) << 1 | int(ob) << 2
-        h["LB_ARM"][k] = self.regs.get("LB_ARM")
-        h["LB_CMD"][k] = int(self.close_pending)
-        h["CROSSING"][k] = max(x, 0) if self.lock is not None else 0
-        h["PHASE_ERRORS"][k] = phase_errors
+        locked = self.lock is not None
+        self.rows.append((x if locked else -1, len(self.blocks) - 1 if locked else -1,
+                          orbit_number, early, missing, relocks, block_number,
+                          int(waiting) | int(self.unreleased) << 1 | int(decided) << 2,
+                          closed[0], closed[1], closed[2],
+                          1 | int(locked) << 1 | int(ob) << 2,
+                          self.regs.value[self.arm_addr], int(self.close_pending),
+                          max(x, 0) if locked else 0, phase_errors))
         if self.b.standalone:
             self.slave_at[k] = self.regs.active[self.sa_ctrl] & 1
             self.pulse_slave = bool(self.slave_at[k])
+
+    def _history(self):
+        """Per-event arrays of the rows that _record kept, one per event."""
+        rows = np.array(self.rows, dtype=np.int64).reshape(-1, 2 + len(self.HISTORY))
+        self.rows = []
+        self.x = rows[:, 0].copy()
+        self.block_of = rows[:, 1].copy()
+        self.orbit_no = rows[:, 2].copy()
+        self.hist = {name: rows[:, 2 + n].copy() for n, name in enumerate(self.HISTORY)}
 
     def _snapshot_tables(self):
         tables = {}
@@ -1555,42 +1715,53 @@ class Model:
         state = [None] * rm.RGENS
         started = [False] * rm.PGENS
         count = [0] * rm.PGENS
-        current = -1
-        for k in np.nonzero(self.locked)[0]:
-            b = self.block_of[k]
-            cfg = self.blocks[b]
-            if b != current:
-                current = b
-                if cfg.swapped[rm.GRP_REGS]:
-                    for g in range(rm.RGENS):
-                        seed = cfg.reg("RGEN_SEED", g)
-                        state[g] = seed if seed else SEED_ZERO_FIX
-                    started = [False] * rm.PGENS
-                thresh = [cfg.reg("RGEN_THRESH", g) for g in range(rm.RGENS)]
-                period = [cfg.reg("PGEN_PERIOD", j) for j in range(rm.PGENS)]
-                start = [cfg.reg("PGEN_START", j) for j in range(rm.PGENS)]
+        ks = np.nonzero(self.locked)[0]
+        blocks = self.block_of[ks]
+        cuts = np.flatnonzero(np.diff(blocks)) + 1
+        for run in np.split(ks, cuts) if len(ks) else []:
+            cfg = self.blocks[self.block_of[run[0]]]
+            if cfg.swapped[rm.GRP_REGS]:
+                for g in range(rm.RGENS):
+                    seed = cfg.reg("RGEN_SEED", g)
+                    state[g] = seed if seed else SEED_ZERO_FIX
+                started = [False] * rm.PGENS
+            thresh = [cfg.reg("RGEN_THRESH", g) for g in range(rm.RGENS)]
+            period = [cfg.reg("PGEN_PERIOD", j) for j in range(rm.PGENS)]
+            start = [cfg.reg("PGEN_START", j) for j in range(rm.PGENS)]
+
+            # random generators, one step per event
             for g in range(rm.RGENS):
                 if state[g] is not None:
-                    state[g] = xorshift(state[g])
-                    self.rgen[k, g] = (state[g] >> 8) < thresh[g]
+                    states = xorshift_sequence(np.array([state[g]], dtype=np.uint32), len(run))
+                    self.rgen[run, g] = (states[:, 0] >> np.uint32(8)) < thresh[g]
+                    state[g] = int(states[-1, 0])
                 elif thresh[g]:
                     raise ModelError("random generator threshold set without a seed load")
-            number = self.pred1[k]
-            for j in range(rm.PGENS):
-                if period[j] == 0:
-                    started[j] = False
-                elif number == start[j]:
-                    self.pgen[k, j] = True
-                    started[j] = True
-                    count[j] = 1
-                elif started[j]:
-                    if count[j] == period[j]:
-                        self.pgen[k, j] = True
+
+            # periodic generators
+            if not any(period):
+                started = [False] * rm.PGENS
+                continue
+            fires = []
+            for number in self.pred1[run].tolist():
+                row = [False] * rm.PGENS
+                for j in range(rm.PGENS):
+                    if period[j] == 0:
+                        started[j] = False
+                    elif number == start[j]:
+                        row[j] = True
+                        started[j] = True
                         count[j] = 1
-                    else:
-                        count[j] = (count[j] + 1) & 0xFFFF
-            if number < 0:
-                self.pgen[k, :] = False
+                    elif started[j]:
+                        if count[j] == period[j]:
+                            row[j] = True
+                            count[j] = 1
+                        else:
+                            count[j] = (count[j] + 1) & 0xFFFF
+                if number < 0:
+                    row = [False] * rm.PGENS
+                fires.append(row)
+            self.pgen[run] = np.array(fires, dtype=bool).reshape(len(run), rm.PGENS)
         self.bump("rgen_fires", self.rgen.sum())
         self.bump("pgen_fires", self.pgen.sum())
 
@@ -1628,6 +1799,7 @@ class Model:
         inputs = np.zeros((E, 512), dtype=bool)
 
         # ALIGNER
+        number = np.where(ks == self.lock, 0, self.pred1[ks])
         for p in range(self.b.in_ports):
             acfg = cfg.reg("ALIGN_CFG", p)
             delay = acfg & 0x3F
@@ -1640,7 +1812,6 @@ class Model:
             valid = self.cap_valid[p, jj] & ~before
             data = np.where(valid, self.cap_data[p, jj], 0).astype(np.uint32)
             tag = self.cap_tag[p, jj].astype(np.int64)
-            number = np.where(ks == self.lock, 0, self.pred1[ks])
             tag_err = valid & (number >= 0) & (tag != (number + offset) % self.b.orbit)
             v64 = (self.cap_data[p, jj].astype(np.uint64)
                    | (self.cap_tag[p, jj].astype(np.uint64) << np.uint64(32))
@@ -1670,32 +1841,39 @@ class Model:
         if not en.any():
             return
 
-        # TERMS
+        # TERMS: only those of enabled items
+        used = np.nonzero(en)[0]
+        en_used = en[used]
+        item_terms, _ = cfg.tables["ITEM_TERMS"]
+        slots = [((item_terms[used] >> (8 * kk)) & 0xFF).astype(np.int64) for kk in range(4)]
+        uses = [((en_used >> kk) & 1).astype(bool) for kk in range(4)]
+        needed = np.unique(np.concatenate([slots[kk][uses[kk]] for kk in range(4)]))
+        column = np.zeros(self.b.terms, dtype=np.int64)
+        column[needed] = np.arange(len(needed))
         sel_data, _ = cfg.tables["TERM_SELECT"]
-        sel = sel_data.reshape(self.b.terms, 8).astype(np.int64) & 0x1FF
+        sel = sel_data.reshape(self.b.terms, 8).astype(np.int64)[needed] & 0x1FF
         tab_data, _ = cfg.tables["TERM_TABLE"]
-        table = ((tab_data.reshape(self.b.terms, 32)[:, :, None] >> np.arange(8, dtype=np.uint32))
-                 & 1).reshape(self.b.terms, 256).astype(bool)
-        address = np.zeros((E, self.b.terms), dtype=np.int64)
+        table = ((tab_data.reshape(self.b.terms, 32)[needed][:, :, None]
+                  >> np.arange(8, dtype=np.uint32)) & 1).reshape(len(needed), 256).astype(bool)
+        address = np.zeros((E, len(needed)), dtype=np.int64)
         for bit in range(8):
             address |= inputs[:, sel[:, bit]].astype(np.int64) << bit
-        term = table[np.arange(self.b.terms)[None, :], address]
+        term = table[np.arange(len(needed))[None, :], address]
 
         # ITEMS
-        item_terms, _ = cfg.tables["ITEM_TERMS"]
-        item = np.ones((E, self.b.items), dtype=bool)
+        fired = np.ones((E, len(used)), dtype=bool)
         for kk in range(4):
-            idx = ((item_terms >> (8 * kk)) & 0xFF).astype(np.int64)
-            use = ((en >> kk) & 1).astype(bool)
-            item &= term[:, idx] | ~use[None, :]
-        item &= (en != 0)[None, :]
+            fired &= term[:, column[slots[kk]]] | ~uses[kk][None, :]
+        item = np.zeros((E, self.b.items), dtype=bool)
+        item[:, used] = fired
 
         # BUNCH GROUPS
         bg_data, _ = cfg.tables["BUNCH_GROUP"]
         bgmask, _ = cfg.tables["ITEM_BGMASK"]
         number = self.pred2[ks]
         word = np.where(number >= 0, bg_data[np.maximum(number, 0)], 0).astype(np.uint32)
-        tbp = item & ((word[:, None] & (bgmask[None, :] & 0xFFFF)) != 0)
+        tbp = np.zeros((E, self.b.items), dtype=bool)
+        tbp[:, used] = fired & ((word[:, None] & (bgmask[used][None, :] & 0xFFFF)) != 0)
         self.tbp[ks] = tbp
         self.hot.add(cfg, ks, item, word)
 
@@ -1811,85 +1989,7 @@ class Model:
                     tap_tt[ks, q] = np.bitwise_or.reduce(tt_q, axis=1)
             for r in range(self.b.tw_ports):
                 self.port_part[ks, r] = cfg.reg("PORT_PARTITION", r // 16) >> (2 * (r % 16)) & 3
-        last = [None] * self.b.parts
-        tokens = [deque(maxlen=64) for _ in range(self.b.parts)]
-        ecr_count = [0] * self.b.parts
-        event_count = [0] * self.b.parts
-        current = -1
-        tap_q = self.tap_q.tolist()
-        guard = self.guard.tolist()
-        ondemand = self.ondemand.tolist()
-        ecr = self.word_ecr.tolist()
-        ob = self.ob.tolist()
-        slave_ev = self.slave_ev.tolist()
-        up_l1a = self.up_l1a.tolist()
-        busy_sample = [int(v) for v in self.busy_sample]
-        block_of = self.block_of.tolist()
-        veto_rows = []
-        l1a_rows = []
-        l1id_rows = []
-        for k in np.nonzero(self.locked)[0].tolist():
-            b = block_of[k]
-            if b != current:
-                current = b
-                cfg = self.blocks[b]
-                pctrl = [cfg.reg("PART_CTRL", q) for q in range(self.b.parts)]
-                bmask = [cfg.reg("PART_BUSY_MASK", q) for q in range(self.b.parts)]
-                dtime = [cfg.reg("PART_DEADTIME", q) for q in range(self.b.parts)]
-                buckets = [[(cfg.reg("PART_BUCKET", (q, bb)) & 0x3F,
-                             cfg.reg("PART_BUCKET", (q, bb)) >> 16) for bb in range(4)]
-                           for q in range(self.b.parts)]
-                ro_ctrl = cfg.reg("RO_CTRL")
-            busy = busy_sample[k + 2] if k + 2 < K else 0
-            readout_busy = self.periphery.readout_busy(k, ro_ctrl)
-            later = ondemand[k + 2] if k + 2 < K else [False] * self.b.parts
-            vrow = []
-            lrow = []
-            irow = []
-            for q in range(self.b.parts):
-                ctrl = pctrl[q]
-                d = dtime[q]
-                full = False
-                if ctrl & 0xF0:
-                    for bb in range(4):
-                        if ctrl >> (4 + bb) & 1:
-                            limit, window = buckets[q][bb]
-                            limit = min(limit, 32)
-                            if limit and window and len(tokens[q]) >= limit \
-                                    and k - tokens[q][-limit] < window:
-                                full = True
-                v = (bool(busy & bmask[q]), bool(ctrl & 1) and readout_busy,
-                     d > 0 and last[q] is not None and k - last[q] <= d,
-                     full,
-                     bool(ctrl >> 2 & 1) and guard[k][q],
-                     later[q],
-                     bool(ctrl >> 1 & 1) and ob[k])
-                if slave_ev[k]:
-                    # Local vetoes are counted but the upstream decision stands.
-                    l1a = up_l1a[k]
-                else:
-                    l1a = tap_q[k][q] and not any(v)
-                if ecr[k][q]:
-                    ecr_count[q] = (ecr_count[q] + 1) & 0xFF
-                    event_count[q] = 0
-                if l1a:
-                    event_count[q] = (event_count[q] + 1) & 0xFFFFFF
-                    last[q] = k
-                    tokens[q].append(k)
-                vrow.append(v)
-                lrow.append(l1a)
-                irow.append(ecr_count[q] << 24 | event_count[q])
-            self.periphery.decided(k, lrow, ro_ctrl)
-            veto_rows.append(vrow)
-            l1a_rows.append(lrow)
-            l1id_rows.append(irow)
-        ks_locked = np.nonzero(self.locked)[0]
-        if len(ks_locked):
-            self.veto_src[ks_locked] = np.array(veto_rows, dtype=bool)
-            self.l1a[ks_locked] = np.array(l1a_rows, dtype=bool)
-            self.l1id_hist[ks_locked] = np.array(l1id_rows, dtype=np.int64)
-            self.ttype = np.where(self.l1a, tap_tt, 0).astype(np.uint16)
-            self.ttype[self.slave_ev] = self.up_tt[self.slave_ev][:, None]
+        self._decisions(tap_tt)
         vetoed = self.veto_src.any(axis=2)
         for b, cfg in enumerate(self.blocks):
             ks = np.nonzero(self.block_of == b)[0]
@@ -1929,6 +2029,153 @@ class Model:
             self.bump("veto_source_%d" % s, (self.veto_src[:, :, s] & self.tap_q).sum())
         self.bump("bcr", self.bcr.sum())
         self.bump("ecr", self.ecr.sum())
+
+    def _decisions(self, tap_tt):
+        """L1A of every event and partition, then every veto source of every event.
+
+        Only the L1As are decided event by event, and only where a partition has a TAP or the
+        upstream decides. The sources that no L1A feeds back into are taken as arrays first,
+        and dead-time and the buckets follow from the L1As once all are known."""
+        K = self.K
+        parts = self.b.parts
+        locked_ks = np.nonzero(self.locked)[0]
+        if len(locked_ks) == 0:
+            return
+
+        # SOURCES WITHOUT FEEDBACK
+        busy_later = np.zeros(K, dtype=np.uint64)
+        busy_later[:K - 2] = self.busy_sample[2:]
+        later = np.zeros((K, parts), dtype=bool)
+        later[:K - 2] = self.ondemand[2:]
+        veto = self.veto_src
+        spans = []
+        for b, cfg in enumerate(self.blocks):
+            ks = np.nonzero(self.block_of == b)[0]
+            if len(ks) == 0:
+                continue
+            spans.append((b, cfg, ks))
+            for q in range(parts):
+                ctrl = cfg.reg("PART_CTRL", q)
+                mask = np.uint64(cfg.reg("PART_BUSY_MASK", q))
+                veto[ks, q, 0] = (busy_later[ks] & mask) != 0
+                veto[ks, q, 4] = self.guard[ks, q] & bool(ctrl >> 2 & 1)
+                veto[ks, q, 5] = later[ks, q]
+                veto[ks, q, 6] = self.ob[ks] & bool(ctrl >> 1 & 1)
+        fixed = veto[:, :, [0, 4, 5, 6]].any(axis=2)
+
+        # EVENT BY EVENT
+        tap_q = self.tap_q
+        slave_ev = self.slave_ev
+        deciding = (tap_q.any(axis=1) | slave_ev).tolist()
+        ecr_any = self.word_ecr.any(axis=1).tolist()
+        fixed_rows = fixed.tolist()
+        tap_rows = tap_q.tolist()
+        up_l1a = self.up_l1a.tolist()
+        block_of = self.block_of.tolist()
+        readout = np.zeros(K, dtype=bool)
+        times = [[] for _ in range(parts)]
+        none = [False] * parts
+        current = -1
+
+        # Between events that decide or count an ECR, readout busy is taken for many at once.
+        active = np.flatnonzero((np.array(deciding) | np.array(ecr_any))[locked_ks]).tolist()
+        done = 0
+        for pos in active + [len(locked_ks)]:
+            quiet = locked_ks[done:pos]
+            if len(quiet):
+                cuts = np.flatnonzero(np.diff(self.block_of[quiet])) + 1
+                for run in np.split(quiet, cuts):
+                    run_ctrl = self.blocks[block_of[run[0]]].reg("RO_CTRL")
+                    readout[run] = self.periphery.readout_busy_many(run, run_ctrl)
+            done = pos + 1
+            if pos == len(locked_ks):
+                break
+            k = int(locked_ks[pos])
+            b = block_of[k]
+            if b != current:
+                current = b
+                cfg = self.blocks[b]
+                pctrl = [cfg.reg("PART_CTRL", q) for q in range(parts)]
+                dtime = [cfg.reg("PART_DEADTIME", q) for q in range(parts)]
+                buckets = [[(cfg.reg("PART_BUCKET", (q, bb)) & 0x3F,
+                             cfg.reg("PART_BUCKET", (q, bb)) >> 16) for bb in range(4)]
+                           for q in range(parts)]
+                ro_ctrl = cfg.reg("RO_CTRL")
+            readout_busy = self.periphery.readout_busy(k, ro_ctrl)
+            readout[k] = readout_busy
+            if not deciding[k]:
+                self.periphery.decided(k, none, ro_ctrl)
+                continue
+            if slave_ev[k]:
+                # Local vetoes are counted but the upstream decision stands.
+                lrow = [up_l1a[k]] * parts
+            else:
+                lrow = []
+                for q in range(parts):
+                    if not tap_rows[k][q] or fixed_rows[k][q]:
+                        lrow.append(False)
+                        continue
+                    ctrl = pctrl[q]
+                    d = dtime[q]
+                    mine = times[q]
+                    vetoed = bool(ctrl & 1) and readout_busy \
+                        or d > 0 and len(mine) > 0 and k - mine[-1] <= d
+                    if ctrl & 0xF0 and not vetoed:
+                        for bb in range(4):
+                            if ctrl >> (4 + bb) & 1:
+                                limit, window = buckets[q][bb]
+                                limit = min(limit, 32)
+                                if limit and window and len(mine) >= limit \
+                                        and k - mine[-limit] < window:
+                                    vetoed = True
+                    lrow.append(not vetoed)
+            for q in range(parts):
+                if lrow[q]:
+                    times[q].append(k)
+            if any(lrow) or ecr_any[k]:
+                self.periphery.decided(k, lrow, ro_ctrl)
+        for q in range(parts):
+            self.l1a[times[q], q] = True
+
+        # SOURCES THAT FOLLOW THE L1AS
+        for b, cfg, ks in spans:
+            for q in range(parts):
+                ctrl = cfg.reg("PART_CTRL", q)
+                d = cfg.reg("PART_DEADTIME", q)
+                mine = np.array(times[q], dtype=np.int64)
+                before = np.searchsorted(mine, ks, side="left")
+                veto[ks, q, 1] = readout[ks] & bool(ctrl & 1)
+                if d > 0:
+                    last = mine[np.maximum(before - 1, 0)] if len(mine) else np.zeros_like(ks)
+                    veto[ks, q, 2] = (before > 0) & (ks - last <= d)
+                full = np.zeros(len(ks), dtype=bool)
+                if ctrl & 0xF0:
+                    for bb in range(4):
+                        if not ctrl >> (4 + bb) & 1:
+                            continue
+                        value = cfg.reg("PART_BUCKET", (q, bb))
+                        limit = min(value & 0x3F, 32)
+                        window = value >> 16
+                        if not (limit and window):
+                            continue
+                        enough = before >= limit
+                        oldest = mine[np.where(enough, before - limit, 0)] if len(mine) \
+                            else np.zeros_like(ks)
+                        full |= enough & (ks - oldest < window)
+                veto[ks, q, 3] = full
+
+        # L1ID: ECR count above the event count, both from the start of the segment
+        ecr = self.word_ecr[locked_ks].astype(np.int64)
+        l1a = self.l1a[locked_ks].astype(np.int64)
+        count = np.cumsum(l1a, axis=0)
+        steps = np.arange(len(locked_ks))[:, None]
+        reset = np.maximum.accumulate(np.where(ecr != 0, steps, -1), axis=0)
+        before = np.take_along_axis(count - l1a, np.maximum(reset, 0), axis=0)
+        events = count - np.where(reset >= 0, before, 0)
+        ecrs = np.cumsum(ecr, axis=0)
+        self.l1id_hist[locked_ks] = (ecrs & 0xFF) << 24 | (events & 0xFFFFFF)
+        self.ttype = np.where(self.l1a, tap_tt, 0).astype(np.uint16)
+        self.ttype[self.slave_ev] = self.up_tt[self.slave_ev][:, None]
 
     # PER-BLOCK COUNTERS
     def _counters(self):
@@ -2079,13 +2326,11 @@ class Model:
 
     def _open_bound(self, b, index, crossing):
         """Events of block b up to local crossing `crossing` that counter `index` counts."""
-        key = (b, index)
-        if key not in self.mon_series:
-            ks = np.nonzero(self.block_of == b)[0]
-            self.mon_series[key] = (ks, np.cumsum(self._counter_series(index, ks)))
-        ks, total = self.mon_series[key]
+        if b not in self.mon_series:
+            self.mon_series[b] = np.nonzero(self.block_of == b)[0]
+        ks = self.mon_series[b]
         n = np.searchsorted(ks, crossing, side="right")
-        return int(total[n - 1]) if n > 0 else 0
+        return int(np.count_nonzero(self._counter_series(index, ks[:n]))) if n > 0 else 0
 
     def _monitor_windows(self, seg):
         """Cycle windows of the set changeovers, drain ends and record pushes of a segment."""
@@ -2105,6 +2350,10 @@ class Model:
                 else (never, never)
             c["possible"] = (c["end"][0], following[1])
             c["sure"] = (c["end"][1], following[0])
+        self.mon_close_spans = [(c["block"],) + c["possible"] + c["sure"] for c in self.mon_closes]
+        self.mon_close_marks = sorted(set(span[1] for span in self.mon_close_spans)
+                                      | set(span[4] for span in self.mon_close_spans))
+        self.mon_states = {}
         self.mon_opens = []
         for j, cfg in enumerate(self.blocks):
             if j == 0:
@@ -2134,16 +2383,18 @@ class Model:
 
     def _closed_state(self, a, v):
         """Blocks whose closed set may be readable in [a, v], and whether it may be not ready."""
-        blocks = []
-        sure = False
-        for c in self.mon_closes:
-            lo, hi = c["possible"]
-            if lo <= v and a < hi:
-                blocks.append(c["block"])
-            lo, hi = c["sure"]
-            if lo <= a and v < hi:
-                sure = True
-        return blocks, not sure
+        # v matters only by the edges of the spans that it has passed
+        key = (a, bisect.bisect_right(self.mon_close_marks, v))
+        if key not in self.mon_states:
+            blocks = []
+            sure = False
+            for block, lo, hi, sure_lo, sure_hi in self.mon_close_spans:
+                if lo <= v and a < hi:
+                    blocks.append(block)
+                if sure_lo <= a and v < sure_hi:
+                    sure = True
+            self.mon_states[key] = (tuple(blocks), not sure)
+        return self.mon_states[key]
 
     def _open_blocks(self, a, v):
         out = []
@@ -2156,6 +2407,7 @@ class Model:
     def _monitor_pass(self, seg):
         self.mon_vectors = {}
         self.mon_hists = {}
+        self.mon_beats = {}
         self.mon_series = {}
         self.mon_pops = []  # (earliest, latest) of each record removed
         self.mon_drops = []  # earliest cycle of each record dropped on a full queue
@@ -2262,7 +2514,7 @@ class Model:
             if well_formed and addr != expect_addr:
                 self.error("%s beat %d logged at 0x%06x, expected 0x%06x" % (what, n, addr,
                                                                              expect_addr))
-            where = "%s beat %d (0x%06x, cycle %d)" % (what, n, addr, valid)
+            where = BeatPlace(what, n, addr, valid)
             if data is None:
                 self.error(where + ": RDATA unknown")
                 last = taken
@@ -2322,9 +2574,11 @@ class Model:
             value, mask = self._closed_value(b, region)
             expected.append((b, value, mask))
             if (data ^ value) & mask == 0:
-                self.bump("mon_%s_beats" % kind)
-                seen = self.mon_read_sets.setdefault(b, {"closed": set(), "hist": set(),
-                                                          "packed": set(), "mask": set()})
+                self.bump(BEAT_COUNTS[kind])
+                seen = self.mon_read_sets.get(b)
+                if seen is None:
+                    seen = self.mon_read_sets[b] = {"closed": set(), "hist": set(),
+                                                    "packed": set(), "mask": set()}
                 seen[kind].add(region[1:])
                 return
         b, value, mask = expected[-1]
@@ -2342,23 +2596,27 @@ class Model:
             if value:
                 self.bump("mon_mask_beats_nonzero")
             return value, full
-        bins, known = self._block_hist(b)
-        crossing, column = region[1], region[2]
-        value = 0
-        mask = 0
-        if region[0] == "hist":
-            for j in range(2):
-                c = 2 * column + j
-                value |= (int(bins[c, crossing]) & M32) << (32 * j)
-                if known[c]:
-                    mask |= M32 << (32 * j)
-        else:
-            for j in range(4):
-                c = 4 * column + j
-                value |= min(int(bins[c, crossing]), 0xFFFF) << (16 * j)
-                if known[c]:
-                    mask |= 0xFFFF << (16 * j)
-        return value, mask
+        values, masks = self._block_beats(b)[region[0]]
+        return values[region[1]][region[2]], masks[region[2]]
+
+    def _block_beats(self, b):
+        """Histogram beats of block b as read, 32-bit and packed: values by crossing and column,
+        and the mask of the bits known in each column."""
+        if b not in self.mon_beats:
+            bins, known = self._block_hist(b)
+            wide = (bins & M32).astype(np.uint64)
+            hist = wide[0::2] | wide[1::2] << np.uint64(32)
+            narrow = np.minimum(bins, 0xFFFF).astype(np.uint64)
+            packed = (narrow[0::4] | narrow[1::4] << np.uint64(16) | narrow[2::4] << np.uint64(32)
+                      | narrow[3::4] << np.uint64(48))
+            hist_masks = [(M32 if known[2 * column] else 0)
+                          | (M32 << 32 if known[2 * column + 1] else 0)
+                          for column in range(CHANNELS // 2)]
+            packed_masks = [sum(0xFFFF << (16 * j) for j in range(4) if known[4 * column + j])
+                            for column in range(CHANNELS // 4)]
+            self.mon_beats[b] = {"hist": (hist.T.tolist(), hist_masks),
+                                 "packed": (packed.T.tolist(), packed_masks)}
+        return self.mon_beats[b]
 
     def _check_open_beat(self, index, a, v, resp, data, where):
         self.bump("mon_open_beats")

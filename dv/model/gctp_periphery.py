@@ -235,6 +235,44 @@ class Periphery:
             self._bump("readout_busy_by_entries")
         return busy
 
+    def readout_busy_many(self, ks, ro_ctrl):
+        """readout_busy of the events ks in order, when none of them queues a record."""
+        s = self._segment()
+        parts = self.model.b.parts
+        times = s.t0 + PHASES * (ks + 2) + BUSY_VIEW_PHASE
+
+        # Only the records ending near these events are looked at.
+        lo = s.completed(int(times[0]) - 1)
+        hi = s.completed(int(times[-1]) + 1)
+        ends = np.array(s.kept_ends[lo:hi], dtype=np.int64)
+        queued = len(s.kept)
+
+        def busy_rule(time):
+            return QUEUE_RECORDS - (queued - lo - np.searchsorted(ends, time, side="right")) \
+                < parts
+
+        busy = busy_rule(times)
+        start = lo + np.searchsorted(ends, times, side="right")
+        firsts = np.array([record.first for record in s.kept[lo:hi + 1]] + [0], dtype=np.int64)
+        first = firsts[np.minimum(start - lo, len(firsts) - 1)]
+        waits = ~busy & (start < queued) \
+            & (ks + 2 - first + 1 > QUEUE_SLOTS - (2 * window_of(ro_ctrl) + 4))
+        s.busy.update(zip(ks.tolist(), busy.tolist()))
+
+        # counts in the order that one event at a time would first have made them
+        counts = (("readout_long_wait_decisions", waits),
+                  ("readout_busy_edge_phase_7", busy != busy_rule(times - 1)),
+                  ("readout_busy_edge_phase_8", busy != busy_rule(times + 1)),
+                  ("readout_busy_decisions", busy), ("readout_busy_by_entries", busy))
+        found = []
+        for rank, (name, hits) in enumerate(counts):
+            at = np.flatnonzero(hits)
+            if len(at):
+                found.append((int(at[0]), rank, name, len(at)))
+        for _, _, name, amount in sorted(found):
+            self._bump(name, amount)
+        return busy
+
     @staticmethod
     def _fits(s, record, time):
         """Whether the record's queue entry is free, with the handshakes up to `time`."""

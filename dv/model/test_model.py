@@ -5,6 +5,7 @@ import subprocess
 import sys
 import tempfile
 import unittest
+from operator import itemgetter
 
 import numpy as np
 
@@ -18,6 +19,8 @@ atexit.register(shutil.rmtree, SCRATCH, True)
 
 RESET_END = 20
 T0 = 25
+TAG_ONES = [bin(tag).count("1") for tag in range(1 << 12)]
+ZERO_WORDS = {}  # (orbit, tag shifts, crossing number) -> ends of the lines of all ports
 
 
 class Bench:
@@ -119,34 +122,50 @@ class Bench:
         self.words[(k, port)] = (data, phase, tag_delta, parity_flip)
 
     def build(self, directory):
-        lines = list(self.lines)
+        # Lines carry their cycle, so the final sort needs no parsing and keeps equal cycles in
+        # the order they were made.
+        lines = [(int(s.split()[1]), s) for s in self.lines]
         xb = self.first_number
+        ports = range(self.sizes.in_ports)
+        shift = [1 + self.delay[p] + self.tag_offset[p] for p in ports]
+        shifts = tuple(shift)
+        set_by_hand = {k for k, _ in self.words}
         for k in range(self.crossings):
             tp = self.cycle(k)
-            lines.append("S %d" % tp)
+            lines.append((tp, "S %d" % tp))
             if (xb == 0 and k not in self.missing_pulse and self.local_orbit) \
                     or k in self.extra_pulse:
-                lines.append("O %d" % tp)
-            for p in range(self.sizes.in_ports):
-                if (k, p) in self.words:
-                    data, phase, tag_delta, parity_flip = self.words[(k, p)]
-                elif self.default_words:
-                    data, phase, tag_delta, parity_flip = 0, 3, 0, 0
-                else:
-                    continue
-                if data is None:
-                    continue
-                tag = (xb + 1 + self.delay[p] + self.tag_offset[p] + tag_delta) % self.orbit
-                par = (bin(data).count("1") + bin(tag).count("1") + parity_flip) & 1
-                lines.append("I %d %d %08x %03x %d" % (tp + phase, p, data, tag, par))
+                lines.append((tp, "O %d" % tp))
+            if self.default_words and k not in set_by_hand:
+                # zero words at phase 3, one entry for all ports
+                key = (self.orbit, shifts, xb)
+                if key not in ZERO_WORDS:
+                    tags = [(xb + shift[p]) % self.orbit for p in ports]
+                    ZERO_WORDS[key] = [" %d 00000000 %03x %d" % (p, tags[p], TAG_ONES[tags[p]] & 1)
+                                       for p in ports]
+                head = "I %d" % (tp + 3)
+                lines.append((tp + 3, head + ("\n" + head).join(ZERO_WORDS[key])))
+            else:
+                for p in ports:
+                    if (k, p) in self.words:
+                        data, phase, tag_delta, parity_flip = self.words[(k, p)]
+                    elif self.default_words:
+                        data, phase, tag_delta, parity_flip = 0, 3, 0, 0
+                    else:
+                        continue
+                    if data is None:
+                        continue
+                    tag = (xb + shift[p] + tag_delta) % self.orbit
+                    par = (bin(data).count("1") + TAG_ONES[tag] + parity_flip) & 1
+                    lines.append((tp + phase,
+                                  "I %d %d %08x %03x %d" % (tp + phase, p, data, tag, par)))
             xb = (xb + 1) % self.orbit
-        lines.extend(self.extra_lines(xb))
-        lines.append("END %d" % self.cycle(self.crossings))
-        lines.sort(key=lambda s: int(s.split()[1]))
-        lines = self.head_lines() + lines
+        lines.extend((int(s.split()[1]), s) for s in self.extra_lines(xb))
+        lines.append((self.cycle(self.crossings), "END %d" % self.cycle(self.crossings)))
+        lines.sort(key=itemgetter(0))
         stim = os.path.join(directory, "stim.log")
         with open(stim, "w") as f:
-            f.write("\n".join(lines) + "\n")
+            f.write("\n".join(self.head_lines() + [s for _, s in lines]) + "\n")
         return stim
 
 
