@@ -145,6 +145,10 @@ module tb;
   bit group_present[GROUPS];
   int present_groups[$];
 
+  // Inputs forced low and inputs with a counter, from the two functions above
+  logic [INPUTS-1:0] quiet_inputs;
+  logic [INPUTS-1:0] counted_inputs;
+
   // TEST STATE
   longint cyc = 0;
   int errors = 0;
@@ -303,13 +307,9 @@ module tb;
   endfunction
 
   function automatic logic [LANES-1:0] rand_lanes();
-    logic [LANES-1:0] v;
-    logic [31:0] w;
-    for (int b = 0; b < LANES; b++) begin
-      if (b % 32 == 0) w = $urandom;
-      v[b] = w[b%32];
-    end
-    return v;
+    logic [32*((LANES+31)/32)-1:0] v;
+    for (int b = 0; b < LANES; b += 32) v[b+:32] = $urandom;
+    return v[LANES-1:0];
   endfunction
 
   function automatic logic [LANES-1:0] draw_lanes(logic [LANES-1:0] m[4]);
@@ -407,7 +407,7 @@ module tb;
     else if (quiet) in_ring[k] = '0;
     else in_ring[k] = draw_inputs();
     for (int j = 32 * IN_PORTS; j < 384; j++) in_ring[k][j] = 1'($urandom);
-    for (int j = 0; j < INPUTS; j++) if (input_quiet(j)) in_ring[k][j] = 1'b0;
+    in_ring[k] &= ~quiet_inputs;
     busy_ring[k]  = !ev ? TW_PORTS'($urandom) : quiet ? '0 : draw_busy();
     l1a_ring[k]   = '0;
     tapor_ring[k] = '0;
@@ -436,7 +436,7 @@ module tb;
       end
     end
     for (int j = 0; j < INPUTS; j++) begin
-      if (in_ring[k][j] && has_counter(BASE_IN + j)) count[slot][BASE_IN+j]++;
+      if (in_ring[k][j] && counted_inputs[j]) count[slot][BASE_IN+j]++;
     end
     for (int r = 0; r < TW_PORTS; r++) if (busy_ring[k][r]) count[slot][BASE_BUSY+r]++;
     for (int q = 0; q < PARTS; q++) begin
@@ -1051,6 +1051,10 @@ module tb;
   endtask
 
   initial begin
+    for (int j = 0; j < INPUTS; j++) begin
+      quiet_inputs[j]   = input_quiet(j);
+      counted_inputs[j] = has_counter(BASE_IN + j);
+    end
     for (int g = 0; g < GROUPS; g++) begin
       group_present[g] = 0;
       for (int j = 0; j < 4; j++) if (has_counter(4 * g + j)) group_present[g] = 1;

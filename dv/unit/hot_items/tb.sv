@@ -1103,11 +1103,19 @@ endmodule
 
 module tb;
 
-  logic clk = 0;
-  always #1 clk = !clk;
-
   bit done_small, done_central, done_saturation;
   int errors_small, errors_central, errors_saturation;
+
+  // CLOCKS
+  // Each build has a clock of its own that stops when its scenario is done, because the
+  // saturation window runs far longer than the other two.
+  logic clk_small = 0;
+  logic clk_central = 0;
+  logic clk_saturation = 0;
+
+  initial while (!done_small) #1 clk_small = !clk_small;
+  initial while (!done_central) #1 clk_central = !clk_central;
+  initial while (!done_saturation) #1 clk_saturation = !clk_saturation;
 
   hot_env #(
       .ITEMS(64),
@@ -1117,7 +1125,7 @@ module tb;
       .ITEM_BEAT0(12),
       .NAME("small")
   ) u_small (
-      .clk(clk),
+      .clk(clk_small),
       .done(done_small),
       .errors(errors_small)
   );
@@ -1129,7 +1137,7 @@ module tb;
       .RANDOM_ORBITS(10),
       .NAME("central")
   ) u_central (
-      .clk(clk),
+      .clk(clk_central),
       .done(done_central),
       .errors(errors_central)
   );
@@ -1142,7 +1150,7 @@ module tb;
       .ITEM_BEAT0(7),
       .NAME("saturation")
   ) u_saturation (
-      .clk(clk),
+      .clk(clk_saturation),
       .done(done_saturation),
       .errors(errors_saturation)
   );

@@ -514,16 +514,15 @@ module regs_bench #(
   endfunction
 
   // MODEL STATE
-  bit [31:0] mreg[int];  // stored words of RW, CTRL and W1C registers
+  bit [31:0] mreg[0:20'hFFF];  // stored words of RW, CTRL and W1C registers, by byte address
   bit [31:0] tmem[int];  // table words as software wrote them
   bit [31:0] umem[int];  // table words as the host units hold them
 
   task automatic model_reset();
     desc_t d;
-    mreg.delete();
     for (int a = 0; a < 20'h1000; a += 4) begin
       d = lookup(a[19:0]);
-      if (d.kind == K_RW || d.kind == K_CTRL || d.kind == K_W1C) mreg[a] = d.rst;
+      mreg[a] = (d.kind == K_RW || d.kind == K_CTRL || d.kind == K_W1C) ? d.rst : 32'd0;
     end
   endtask
 
@@ -644,11 +643,10 @@ module regs_bench #(
   endtask
 
   // OUTPUT COMPARISON
-  // Expected outputs are rebuilt from the model words and compared as whole vectors.
-  task automatic check_vector(input string name, input logic [2047:0] got,
-                              input logic [2047:0] want);
-    if (got !== want) fail($sformatf("%s is 0x%0h, model 0x%0h", name, got, want));
-  endtask
+  // Expected outputs are rebuilt from the model words and compared as whole vectors, each at its
+  // own width, because a task with 2,048-bit ports took about a third of the run.
+`define CHECK_VECTOR(NAME, GOT, WANT) \
+    if ((GOT) !== (WANT)) fail($sformatf("%s is 0x%0h, model 0x%0h", NAME, GOT, WANT))
 
   task automatic check_outputs();
     bit [31:0] w;
@@ -720,58 +718,58 @@ module regs_bench #(
     end
     for (int c = 0; c < 48; c++) hist_sel[32*c+:32] = mreg[20'hA00+4*c];
 
-    check_vector("cfg_relock_count", cfg_relock_count, mreg[20'h100][3:0]);
-    check_vector("cfg_bcr_crossing", cfg_bcr_crossing, mreg[20'h120][11:0]);
-    check_vector("cfg_bcr_periodic", cfg_bcr_periodic, mreg[20'h120][16]);
-    check_vector("cfg_lb_auto", cfg_lb_auto, mreg[20'h180][0]);
-    check_vector("cfg_lb_orbits", cfg_lb_orbits, mreg[20'h184][23:0]);
-    check_vector("cfg_lb_arm", cfg_lb_arm, mreg[20'h18C][6:0]);
-    check_vector("cfg_ecr_crossing", cfg_ecr_crossing, ecr_crossing);
-    check_vector("cfg_ecr_periodic", cfg_ecr_periodic, ecr_periodic);
-    check_vector("cfg_ecr_period", cfg_ecr_period, ecr_period);
-    check_vector("cfg_ecr_guard_before", cfg_ecr_guard_before, guard_before);
-    check_vector("cfg_ecr_guard_after", cfg_ecr_guard_after, guard_after);
-    check_vector("cfg_readout_busy_en", cfg_readout_busy_en, readout_busy_en);
-    check_vector("cfg_orbit_busy_en", cfg_orbit_busy_en, orbit_busy_en);
-    check_vector("cfg_ecr_guard_en", cfg_ecr_guard_en, ecr_guard_en);
-    check_vector("cfg_bucket_mask", cfg_bucket_mask, bucket_mask);
-    check_vector("cfg_busy_mask", cfg_busy_mask, busy_mask);
-    check_vector("cfg_deadtime", cfg_deadtime, deadtime);
-    check_vector("cfg_ondemand", cfg_ondemand, ondemand);
-    check_vector("cfg_bucket_limit", cfg_bucket_limit, bucket_limit);
-    check_vector("cfg_bucket_window", cfg_bucket_window, bucket_window);
-    check_vector("cfg_port_partition", cfg_port_partition, port_partition);
-    check_vector("cfg_align_delay", cfg_align_delay, align_delay);
-    check_vector("cfg_align_tag_offset", cfg_align_tag_offset, align_tag_offset);
-    check_vector("cfg_align_error_mask", cfg_align_error_mask, align_error_mask);
-    check_vector("cfg_align_bit_mask", cfg_align_bit_mask, align_bit_mask);
-    check_vector("cfg_rgen_seed", cfg_rgen_seed, rgen_seed);
-    check_vector("cfg_rgen_thresh", cfg_rgen_thresh, rgen_thresh);
-    check_vector("cfg_pgen_period", cfg_pgen_period, pgen_period);
-    check_vector("cfg_pgen_start", cfg_pgen_start, pgen_start);
+    `CHECK_VECTOR("cfg_relock_count", cfg_relock_count, mreg[20'h100][3:0]);
+    `CHECK_VECTOR("cfg_bcr_crossing", cfg_bcr_crossing, mreg[20'h120][11:0]);
+    `CHECK_VECTOR("cfg_bcr_periodic", cfg_bcr_periodic, mreg[20'h120][16]);
+    `CHECK_VECTOR("cfg_lb_auto", cfg_lb_auto, mreg[20'h180][0]);
+    `CHECK_VECTOR("cfg_lb_orbits", cfg_lb_orbits, mreg[20'h184][23:0]);
+    `CHECK_VECTOR("cfg_lb_arm", cfg_lb_arm, mreg[20'h18C][6:0]);
+    `CHECK_VECTOR("cfg_ecr_crossing", cfg_ecr_crossing, ecr_crossing);
+    `CHECK_VECTOR("cfg_ecr_periodic", cfg_ecr_periodic, ecr_periodic);
+    `CHECK_VECTOR("cfg_ecr_period", cfg_ecr_period, ecr_period);
+    `CHECK_VECTOR("cfg_ecr_guard_before", cfg_ecr_guard_before, guard_before);
+    `CHECK_VECTOR("cfg_ecr_guard_after", cfg_ecr_guard_after, guard_after);
+    `CHECK_VECTOR("cfg_readout_busy_en", cfg_readout_busy_en, readout_busy_en);
+    `CHECK_VECTOR("cfg_orbit_busy_en", cfg_orbit_busy_en, orbit_busy_en);
+    `CHECK_VECTOR("cfg_ecr_guard_en", cfg_ecr_guard_en, ecr_guard_en);
+    `CHECK_VECTOR("cfg_bucket_mask", cfg_bucket_mask, bucket_mask);
+    `CHECK_VECTOR("cfg_busy_mask", cfg_busy_mask, busy_mask);
+    `CHECK_VECTOR("cfg_deadtime", cfg_deadtime, deadtime);
+    `CHECK_VECTOR("cfg_ondemand", cfg_ondemand, ondemand);
+    `CHECK_VECTOR("cfg_bucket_limit", cfg_bucket_limit, bucket_limit);
+    `CHECK_VECTOR("cfg_bucket_window", cfg_bucket_window, bucket_window);
+    `CHECK_VECTOR("cfg_port_partition", cfg_port_partition, port_partition);
+    `CHECK_VECTOR("cfg_align_delay", cfg_align_delay, align_delay);
+    `CHECK_VECTOR("cfg_align_tag_offset", cfg_align_tag_offset, align_tag_offset);
+    `CHECK_VECTOR("cfg_align_error_mask", cfg_align_error_mask, align_error_mask);
+    `CHECK_VECTOR("cfg_align_bit_mask", cfg_align_bit_mask, align_bit_mask);
+    `CHECK_VECTOR("cfg_rgen_seed", cfg_rgen_seed, rgen_seed);
+    `CHECK_VECTOR("cfg_rgen_thresh", cfg_rgen_thresh, rgen_thresh);
+    `CHECK_VECTOR("cfg_pgen_period", cfg_pgen_period, pgen_period);
+    `CHECK_VECTOR("cfg_pgen_start", cfg_pgen_start, pgen_start);
     w = mreg[20'h800];
-    check_vector("cfg_cal_group", cfg_cal_group, w[3:0]);
-    check_vector("cfg_cal_enable", cfg_cal_enable, w[8]);
+    `CHECK_VECTOR("cfg_cal_group", cfg_cal_group, w[3:0]);
+    `CHECK_VECTOR("cfg_cal_enable", cfg_cal_enable, w[8]);
     w = mreg[20'h804];
-    check_vector("cfg_cal_modulus", cfg_cal_modulus, w[15:0]);
-    check_vector("cfg_cal_turn", cfg_cal_turn, w[31:16]);
-    check_vector("cfg_cal_requesters", cfg_cal_requesters, mreg[20'h808] & TW_MASK);
+    `CHECK_VECTOR("cfg_cal_modulus", cfg_cal_modulus, w[15:0]);
+    `CHECK_VECTOR("cfg_cal_turn", cfg_cal_turn, w[31:16]);
+    `CHECK_VECTOR("cfg_cal_requesters", cfg_cal_requesters, mreg[20'h808] & TW_MASK);
     w = mreg[20'h880];
-    check_vector("cfg_ro_window", cfg_ro_window, w[1:0]);
-    check_vector("cfg_ro_enable", cfg_ro_enable, w[7:4]);
-    check_vector("cfg_freq_gate", cfg_freq_gate, mreg[20'h900][23:0]);
-    check_vector("cfg_busy_mon_k", cfg_busy_mon_k, mreg[20'h90C][4:0]);
-    check_vector("cfg_hist_sel", cfg_hist_sel, hist_sel);
+    `CHECK_VECTOR("cfg_ro_window", cfg_ro_window, w[1:0]);
+    `CHECK_VECTOR("cfg_ro_enable", cfg_ro_enable, w[7:4]);
+    `CHECK_VECTOR("cfg_freq_gate", cfg_freq_gate, mreg[20'h900][23:0]);
+    `CHECK_VECTOR("cfg_busy_mon_k", cfg_busy_mon_k, mreg[20'h90C][4:0]);
+    `CHECK_VECTOR("cfg_hist_sel", cfg_hist_sel, hist_sel);
     w = mreg[20'hD00];
-    check_vector("cfg_hot_enable", cfg_hot_enable, w[0]);
-    check_vector("cfg_hot_group", cfg_hot_group, w[7:4]);
-    check_vector("cfg_hot_shift", cfg_hot_shift, w[11:8]);
-    check_vector("cfg_hot_window", cfg_hot_window, w[15:12]);
-    check_vector("irq", irq, |(mreg[20'h008] & mreg[20'h00C]));
-    check_vector("cmd_bcr_request", cmd_bcr_request, exp_bcr_request);
-    check_vector("cmd_ecr_request", cmd_ecr_request, exp_ecr_request);
-    check_vector("cmd_lb_close", cmd_lb_close, exp_lb_close);
-    check_vector("cmd_lb_release", cmd_lb_release, exp_lb_release);
+    `CHECK_VECTOR("cfg_hot_enable", cfg_hot_enable, w[0]);
+    `CHECK_VECTOR("cfg_hot_group", cfg_hot_group, w[7:4]);
+    `CHECK_VECTOR("cfg_hot_shift", cfg_hot_shift, w[11:8]);
+    `CHECK_VECTOR("cfg_hot_window", cfg_hot_window, w[15:12]);
+    `CHECK_VECTOR("irq", irq, |(mreg[20'h008] & mreg[20'h00C]));
+    `CHECK_VECTOR("cmd_bcr_request", cmd_bcr_request, exp_bcr_request);
+    `CHECK_VECTOR("cmd_ecr_request", cmd_ecr_request, exp_ecr_request);
+    `CHECK_VECTOR("cmd_lb_close", cmd_lb_close, exp_lb_close);
+    `CHECK_VECTOR("cmd_lb_release", cmd_lb_release, exp_lb_release);
   endtask
 
   // COVERAGE OF THE CORNER CASES
@@ -1741,5 +1739,7 @@ module regs_bench #(
              cov_write_wins_tie);
     done = 1'b1;
   end
+
+`undef CHECK_VECTOR
 
 endmodule
