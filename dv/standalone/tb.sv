@@ -3,6 +3,7 @@ module tb;
 
   localparam int ORBIT = 3564;
   localparam int RECORD_BEATS = 27;
+  localparam int POLL_CYCLES = 200;  // between status reads while waiting
 
   // REGISTERS (byte addresses)
   localparam bit [19:0] STATUS = 20'h00008;
@@ -227,7 +228,7 @@ module tb;
     write_reg(LB_ARM, groups);
     write_reg(LB_CMD, 32'h1);
     do begin
-      repeat (2000) @(negedge clk);
+      repeat (POLL_CYCLES) @(negedge clk);
       read_reg(LB_NUMBER, now);
     end while (now == start_number);
     write_reg(LB_CMD, 32'h2);  // release the closed block
@@ -361,7 +362,7 @@ module tb;
   task automatic wait_crossing_lock();
     bit [31:0] value;
     do begin
-      repeat (500) @(negedge clk);
+      repeat (POLL_CYCLES) @(negedge clk);
       read_reg(TIM_STATUS, value);
     end while (!value[1]);
   endtask
@@ -411,6 +412,7 @@ module tb;
     int lost;
     int last_index;
     int words_checked;
+    int idle;
     header_t h;
     int expect_l1as[$];
     bit found;
@@ -437,7 +439,7 @@ module tb;
     write_reg(SA_BUSY_THRESH, (slots_threshold << 8) | records_threshold);
     wait_crossing_lock();
     do begin
-      repeat (1000) @(negedge clk);
+      repeat (POLL_CYCLES) @(negedge clk);
       read_reg(SA_STATUS, value);
     end while (!value[9]);
     write_reg(RO_CTRL, 32'h10 | window);
@@ -460,7 +462,14 @@ module tb;
     end
     up_on = 0;
     ready_percent = 100;
-    repeat (30000) @(negedge clk);
+
+    // the last words arrive and the queued records leave
+    repeat (2000) @(negedge clk);
+    idle = 0;
+    while (idle < 2000) begin
+      @(negedge clk);
+      idle = m_axis_tvalid ? 0 : idle + 1;
+    end
 
     // timing words follow the upstream words
     words_checked = compare_words(first_checked, cyc);
@@ -619,7 +628,7 @@ module tb;
 
     // the counter re-locks to the upstream numbering, then the interface locks
     do begin
-      repeat (2000) @(negedge clk);
+      repeat (POLL_CYCLES) @(negedge clk);
       read_reg(SA_STATUS, value);
     end while (!value[9]);
     read_reg(20'h00118, value);
@@ -676,7 +685,7 @@ module tb;
     write_reg(SA_CTRL, 1);  // taken at once before the crossing lock
     wait_crossing_lock();
     do begin
-      repeat (2000) @(negedge clk);
+      repeat (POLL_CYCLES) @(negedge clk);
       read_reg(SA_STATUS, value);
     end while (!value[9]);
     first = cyc + 100;
