@@ -7,6 +7,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 import run
@@ -70,14 +71,15 @@ def stop_tree(pid):
 
 
 def prove(row, timeout=TIMEOUT, jobs=EQY_JOBS):
-    """Returns ("PASS", note) when eqy proves the mutant equivalent, else ("FAIL", reason)."""
+    """Returns ("PASS", note, CPU seconds) when eqy proves the mutant equivalent, else ("FAIL",
+    reason, CPU seconds)."""
     job = proof_job(row)
     if job is None:
-        return "FAIL", "no proof job"
+        return "FAIL", "no proof job", 0.0
     root = WORK / row["id"]
     problem = prepare(root, row)
     if problem:
-        return "FAIL", problem
+        return "FAIL", problem, 0.0
     log = root / "eqy.log"
     command = ["eqy", "-f", "-j", str(jobs), "-d", "work", str(job.resolve())]
     with open(log, "w") as output:
@@ -86,23 +88,32 @@ def prove(row, timeout=TIMEOUT, jobs=EQY_JOBS):
                 command, cwd=root, stdout=output, stderr=subprocess.STDOUT, start_new_session=True
             )
         except OSError as error:
-            return "FAIL", f"eqy did not start: {error}"
-        try:
-            returncode = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # eqy starts its provers in process groups of their own, so every descendant is
-            # found before eqy goes.
+            return "FAIL", f"eqy did not start: {error}", 0.0
+        # eqy starts its provers in process groups of their own, so every descendant is found
+        # before eqy goes.
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
             stop_tree(process.pid)
-            process.wait()
-            return "FAIL", f"time-out after {timeout} s, see {log}"
+
+        timer = threading.Timer(timeout, kill)
+        timer.start()
+        # wait4 gives the CPU time of eqy and every prover it waited for.
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        returncode = os.waitstatus_to_exitcode(status)
+        cpu = usage.ru_utime + usage.ru_stime
+        if expired.is_set():
+            return "FAIL", f"time-out after {timeout} s, see {log}", cpu
     text = log.read_text(errors="replace")
     partitions = re.findall(r"Successfully proved equivalence of partition (\S+)", text)
     if returncode == 0 and (root / "work" / "PASS").exists() and partitions:
-        return "PASS", f"{len(partitions)} partitions proved"
+        return "PASS", f"{len(partitions)} partitions proved", cpu
     unproved = re.findall(r"Failed to prove equivalence of partition (\S+)", text)
     if unproved:
-        return "FAIL", f"not proved: {' '.join(unproved[:4])}, see {log}"
-    return "FAIL", f"eqy exit {returncode}, see {log}"
+        return "FAIL", f"not proved: {' '.join(unproved[:4])}, see {log}", cpu
+    return "FAIL", f"eqy exit {returncode}, see {log}", cpu
 
 
 def main():
@@ -139,10 +150,10 @@ def main():
         results = [futures[row["id"]].result() for row in selected]
 
     passed = 0
-    for row, (status, note) in zip(selected, results):
+    for row, (status, note, cpu) in zip(selected, results):
         passed += status == "PASS"
         where = f"{row['unit']} {row['file']}:{row['line']}"
-        print(f"{status} {row['id']} ({where}): {note}")
+        print(f"{status} {row['id']} ({where}): {note}, {cpu:.0f} s CPU")
     print(f"{passed} passed, {len(selected) - passed} failed")
     return 0 if passed == len(selected) else 1
 

@@ -109,7 +109,8 @@ def stop(process):
 
 
 def run_command(command, root, environment, log, timeout, stop_early):
-    """Runs command in root. Returns (returncode, text, timed_out, failing line or None)."""
+    """Runs command in root. Returns (returncode, text, timed_out, failing line or None, CPU
+    seconds)."""
     log.write(f"$ {command}\n")
     log.flush()
     start = time.monotonic()
@@ -134,24 +135,28 @@ def run_command(command, root, environment, log, timeout, stop_early):
             stop(process)
             break
     process.stdout.close()
-    process.wait()
+    # wait4 gives the CPU time of the command and everything it waited for.
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
     timer.cancel()
+    cpu = usage.ru_utime + usage.ru_stime
     timed_out = failing is None and time.monotonic() - start >= timeout
-    log.write(f"# exit {process.returncode}, {time.monotonic() - start:.1f} s\n")
-    return process.returncode, "".join(lines), timed_out, failing
+    log.write(f"# exit {process.returncode}, {time.monotonic() - start:.1f} s, {cpu:.1f} s CPU\n")
+    return process.returncode, "".join(lines), timed_out, failing, cpu
 
 
 def run_seed(root, test, seed, log_dir, stop_early):
-    """Runs one seed of a registered test in root. Returns None or the reason it failed."""
+    """Runs one seed of a registered test in root. Returns (None or the reason it failed, CPU
+    seconds)."""
     work = (log_dir / f"{test.name}_{seed}").resolve()
     work.mkdir(parents=True, exist_ok=True)
     files = test.directory / "files.f"
     if not (root / files).exists():
-        return f"{files} is missing"
+        return f"{files} is missing", 0.0
     # The design starts from a random state, as in the test run.
     dut, problem = run_tests.find_dut(test)
     if problem:
-        return problem
+        return problem, 0.0
     environment = dict(os.environ)
     environment.update(
         files=str(files),
@@ -160,54 +165,59 @@ def run_seed(root, test, seed, log_dir, stop_early):
         dut=dut,
     )
     with open(log_dir / f"{test.name}_{seed}.log", "w") as log:
-        returncode, text, timed_out, failing = run_command(
+        returncode, text, timed_out, failing, cpu = run_command(
             os.environ["SIM_RUN"], root, environment, log, test.timeout, stop_early
         )
         if failing:
-            return f"seed {seed}: {failing[:LONGEST_REASON]}"
+            return f"seed {seed}: {failing[:LONGEST_REASON]}", cpu
         reason = run_tests.check_output(
             text, returncode, timed_out, test.timeout, test.kind == "sim"
         )
         if reason:
-            return f"seed {seed}: {reason}"
+            return f"seed {seed}: {reason}", cpu
         if test.kind == "model":
             command = f"bash {test.directory / 'run.sh'} {work} {seed}"
-            returncode, text, timed_out, failing = run_command(
+            returncode, text, timed_out, failing, used = run_command(
                 command, root, environment, log, test.timeout, False
             )
+            cpu += used
             reason = run_tests.check_output(text, returncode, timed_out, test.timeout, True)
             if reason:
-                return f"seed {seed}, model: {reason}"
-    return None
+                return f"seed {seed}, model: {reason}", cpu
+    return None, cpu
 
 
 def run_mutant(row, test):
-    """Runs the seeds of the mutant's test in order and stops at the first that fails."""
+    """Runs the seeds of the mutant's test in order and stops at the first that fails. Returns
+    (status, reason, killing seed or None, CPU seconds of the runs)."""
     root = WORK / row["id"]
     copy_tree(root)
     problem = apply_mutant(row, root)
     if problem:
-        return "LINE-GONE", problem, None
+        return "LINE-GONE", problem, None, 0.0
     if not build_check(root, str(test.directory / "files.f"), root / "build.log"):
-        return "BUILD-ERROR", f"see {root / 'build.log'}", None
+        return "BUILD-ERROR", f"see {root / 'build.log'}", None, 0.0
     log_dir = root / "log"
     log_dir.mkdir()
+    cpu = 0.0
     for seed in test.seeds:
-        reason = run_seed(root, test, seed, log_dir, True)
+        reason, used = run_seed(root, test, seed, log_dir, True)
+        cpu += used
         if reason is None:
             continue
         if "time-out after" in reason:
-            return "TIME-OUT", reason, None
-        return "KILLED", reason, seed
-    return "SURVIVED", "", None
+            return "TIME-OUT", reason, None, cpu
+        return "KILLED", reason, seed, cpu
+    return "SURVIVED", "", None, cpu
 
 
 def baseline(test, seed):
-    """Runs one seed of a test on the unmutated design. Returns None or the reason it failed."""
+    """Runs one seed of a test on the unmutated design. Returns (None or the reason it failed, CPU
+    seconds)."""
     root = WORK / "baseline"
     files = str(test.directory / "files.f")
     if not build_check(root, files, root / "log" / f"build_{test.name}_{seed}.log"):
-        return "does not build"
+        return "does not build", 0.0
     return run_seed(root, test, seed, root / "log", True)
 
 
@@ -258,6 +268,7 @@ def main():
     killers = {}
     checks = {}
     proofs = {}
+    spent = {"proofs": 0.0, "mutant runs": 0.0, "unmutated runs": 0.0}
     with concurrent.futures.ThreadPoolExecutor(
         max_workers=options.jobs, initializer=run_tests.pin_worker
     ) as pool:
@@ -267,20 +278,23 @@ def main():
         runs = {pool.submit(run_mutant, row, tests[row["test"]]): row for row in first_runs}
         for future in concurrent.futures.as_completed(proved):
             row = proved[future]
-            proof, note = future.result()
+            proof, note, cpu = future.result()
+            spent["proofs"] += cpu
             if proof == "PASS":
                 results[row["id"]] = ("EQUIVALENT", f"proof passed, {note}")
-                print(f"EQUIVALENT {row['id']} {note}".rstrip(), flush=True)
+                print(f"EQUIVALENT {row['id']} {note} ({cpu:.0f} s CPU)", flush=True)
             else:
                 proofs[row["id"]] = note
                 runs[pool.submit(run_mutant, row, tests[row["test"]])] = row
         for future in concurrent.futures.as_completed(runs):
             row = runs[future]
-            status, reason, seed = future.result()
+            status, reason, seed, cpu = future.result()
+            spent["mutant runs"] += cpu
             if status == "SURVIVED" and row["id"] in proofs:
                 reason = f"proof failed: {proofs[row['id']]}"
             results[row["id"]] = (status, reason)
-            print(f"{status} {row['id']} {row['test']} {reason}".rstrip(), flush=True)
+            line = f"{status} {row['id']} {row['test']} ({cpu:.0f} s CPU) {reason}"
+            print(line.rstrip(), flush=True)
             if status == "KILLED":
                 key = (row["test"], seed)
                 if key not in killers:
@@ -288,8 +302,12 @@ def main():
                 killers.setdefault(key, []).append(row["id"])
 
         for (name, seed), future in checks.items():
-            reason = future.result()
-            print(f"{'FAIL' if reason else 'PASS'} unmutated {name} seed {seed}", flush=True)
+            reason, cpu = future.result()
+            spent["unmutated runs"] += cpu
+            print(
+                f"{'FAIL' if reason else 'PASS'} unmutated {name} seed {seed} ({cpu:.0f} s CPU)",
+                flush=True,
+            )
             if reason:
                 for row_id in killers[(name, seed)]:
                     results[row_id] = ("ERROR", f"{name} fails unmutated: {reason}")
@@ -316,6 +334,7 @@ def main():
         print(f"{len(waivers)} waivers in {WAIVERS}, at most {MAX_WAIVERS} are allowed")
         failed += 1
     print(", ".join(f"{counts[status]} {status.lower()}" for status in sorted(counts)) or "none run")
+    print("CPU seconds: " + ", ".join(f"{name} {cpu:.0f}" for name, cpu in spent.items()))
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(
         f"{(usage.ru_utime + usage.ru_stime) / 60:.1f} CPU minutes in "

@@ -18,9 +18,20 @@ join *
 
 # The crossing predictions stay below ORBIT, so map addresses stay below 2 x ORBIT and the extra
 # words of the larger map are never written or read. The crossing counters of the timing unit are
-# brought into the partitions that read them.
+# brought into the partitions that read them. The map words and the mask rows are each proved as
+# one partition, because proved one by one they spent most of the run starting the solver.
 [partition *]
 amend u_orbit.xing_reg,u_orbit.xing_next2_reg
+merge u_bunch_group.u_map.g_flops.mem*
+merge u_bunch_group.g_row*
+
+# The map's read register goes to PDR at once, because the bit-level induction fails on it after
+# about 10 s.
+[strategy pdr_first]
+use sby
+engine abc pdr
+timeout 600
+apply gctp_bunch_group_context.u_bunch_group.u_map.g_flops.rdata_reg
 
 [strategy sat]
 use sat

@@ -22,8 +22,11 @@ gate-nomatch clear_apply_reg
 [collect *]
 join *
 
+# The lanes are proved as one partition, because their registers proved one by one spent most of
+# the run starting the solver.
 [partition *]
 amend clear_bits_reg
+merge g_lane*
 
 [strategy sat]
 use sat

@@ -23,8 +23,11 @@ gate-nomatch u_hot_items.decided_reg
 [collect *]
 join *
 
+# The lanes are proved as one partition, because their registers proved one by one spent most of
+# the run starting the solver.
 [partition *]
 amend decided_reg
+merge u_hot_items.g_lane*
 
 [strategy sat]
 use sat
