@@ -397,7 +397,8 @@ task automatic scenario_buckets();
 endtask
 `GCTP_SCENARIO(buckets)
 
-// Dead-time and bucket windows of 65,535 crossings, run until they end (about 18.4 orbits).
+// Dead-time and bucket windows of 65,535 crossings, run until they end (about 18.4 orbits, near
+// crossing 1,400 of the nineteenth) and 200 crossings more for the L1As after them.
 task automatic scenario_long_windows();
   image_clear();
   all_links(0);
@@ -414,7 +415,8 @@ task automatic scenario_long_windows();
   ports_round_robin();
   bring_up_preloaded();
   load(GrpAll, 0, 1);
-  wait_orbits(20);
+  wait_orbits(19);
+  wait_crossing(1600);
 endtask
 `GCTP_SCENARIO(long_windows)
 
@@ -737,7 +739,6 @@ task automatic random_run(bit calibration);
     groups = $urandom_range(GrpAll, 1);
     random_image(48, 32);
     cal_ctrl = calibration ? cal_ctrl | 32'h100 : 0;  // calibration on in every image
-    push_term_selects(1);
     if (groups & (GrpItem | GrpPrescale | GrpTermSelect | GrpTermTable))
       groups |= GrpItem | GrpPrescale | GrpTermSelect | GrpTermTable;
     push_groups(groups);
@@ -777,7 +778,15 @@ task automatic random_run(bit calibration);
       host.write(RegBcrCtrl, 32'h0001_0000);
       random_image(48, 32);
       cal_ctrl = calibration ? cal_ctrl | 32'h100 : 0;  // calibration on in every image
-      load(GrpAll);
+
+      // The core reset cleared every item enable, so only the used items are written.
+      push_groups(GrpAll & ~(GrpItem | GrpBunchGroup));
+      push_used_items();
+      issue();
+      push_bunch_groups();
+      issue(0, 1);
+      swap(GrpAll);
+      writes_issued.delete();
       host.write(RegLbCtrl, 1);
       for (int q = 0; q < PARTS; q++) write_timed(RegEcrCtrl + 20'h10 * q, 5 | 1 << 16);
     end
@@ -1079,7 +1088,7 @@ task automatic scenario_count_random();
     close_and_read(0);
   end
   host.write(RegLbCtrl, 0);
-  wait_orbits(1);
+  wait_cycles(1000);
 endtask
 `GCTP_SCENARIO(count_random)
 
@@ -1125,7 +1134,6 @@ task automatic scenario_count_flush();
   // Block 0 holds inputs and busy 31 from the bring-up, block 1 the items for a few orbits. The
   // open reads right after the next boundary must show neither.
   count_load(GrpAll, 0);
-  wait_orbits(1);
   host.write(RegLbCmd, 1);
   wait_boundary(4);
   poll_open_set(300, Counters - 65, Counters - 1);

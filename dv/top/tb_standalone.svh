@@ -339,7 +339,6 @@ task automatic scenario_sa_pattern();
   ro_ctrl = $urandom_range(2, 0) | 32'h10;
   sa_pattern_ctrl = 32'h0F01;
   sa_pattern_range = (ORBIT + 7) | 10 << 16;
-  push_term_selects(1);
   load(GrpAll & ~GrpBunchGroup);
   wait_orbits(1);
   u_records.ready_mode = ReadyHigh;
@@ -495,7 +494,7 @@ task automatic scenario_sa_count_random();
     close_and_read(blocks_read == 2);
   end
   host.write(RegLbCtrl, 0);
-  wait_orbits(1);
+  wait_cycles(1000);
 endtask
 `GCTP_SCENARIO(sa_count_random)
 
