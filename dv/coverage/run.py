@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
+import contextlib
 import copy
+import heapq
+import itertools
 import json
 import os
 import re
 import resource
+import select
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -26,26 +30,34 @@ TEST_PLAN = Path("doc/test_plan.rst")
 
 # BUILDS
 # The run-once code is compiled at -O0, and so is the rest of a build whose runs take less than
-# about a tenth of its compile time. The builds below run longer, and their instrumented C++ is
-# compiled at -O2, which takes two to two and a half times as long as -O0 to compile and runs five
-# to six times as fast. The generated functions are tens of thousands of lines long, and on them most of
-# the compile time of -O2 goes into the alias queries of value numbering, partial redundancy
-# elimination, code hoisting, global CSE and SLP vectorization. With the queries capped and those
-# passes left out, -O2 compiles no slower than -O1.
-OPTIMIZED = {Path(name) for name in (
-    "dv/standalone", "dv/unit/aligner", "dv/unit/bunch_group", "dv/unit/counters",
-    "dv/unit/counters/small", "dv/unit/histogram/small", "dv/unit/matrix",
-    "dv/unit/prescaler/accumulator", "dv/unit/readout", "dv/unit/readout/items256",
-    "dv/unit/readout/items768", "dv/unit/regs", "dv/unit/timing", "dv/unit/veto")}
-OPT_FAST = ("-O2 --param=sccvn-max-alias-queries-per-access=50 -fno-gcse -fno-tree-pre "
-            "-fno-code-hoisting -fno-tree-slp-vectorize")
+# about a tenth of its compile time. The builds below run longer, and their fast code is compiled
+# at -O1 or -O2, which take two to three times as long as -O0 to compile and run these testbenches
+# five to twenty times as fast. The counter engine's and the stand-alone testbenches took less CPU
+# time, build and runs together, at -O2, and the others at -O1. The generated functions are tens of
+# thousands of lines long, and on them most of the compile time of -O2 goes into the alias queries
+# of value numbering, partial redundancy elimination, code hoisting, global CSE and SLP
+# vectorization, so those are capped or left out.
+OPT_O1 = "-O1"
+OPT_O2 = ("-O2 --param=sccvn-max-alias-queries-per-access=50 -fno-gcse -fno-tree-pre "
+          "-fno-code-hoisting -fno-tree-slp-vectorize")
+OPTIMIZED = {Path(name): level for name, level in (
+    ("dv/standalone", OPT_O2), ("dv/unit/aligner", OPT_O1), ("dv/unit/bunch_group", OPT_O1),
+    ("dv/unit/counters", OPT_O2), ("dv/unit/counters/small", OPT_O1),
+    ("dv/unit/histogram/small", OPT_O1), ("dv/unit/matrix", OPT_O1),
+    ("dv/unit/prescaler/accumulator", OPT_O1), ("dv/unit/readout", OPT_O1),
+    ("dv/unit/readout/items256", OPT_O1), ("dv/unit/readout/items768", OPT_O1),
+    ("dv/unit/regs", OPT_O1), ("dv/unit/timing", OPT_O1), ("dv/unit/veto", OPT_O1))}
 OPT_SLOW = "-O0"
 OPT_GLOBAL = "-O2"
 PCH = "Vtb__pch.h"
-# A testbench with more C++ than this is a large build. Large builds run one at a time, with all
-# the jobs, and before the small ones, which share the jobs among them.
-LARGE_BUILD = 5_000_000
-
+# The full-size central testbench is built with user coverage alone. Its C++ is the largest by far,
+# line coverage took a third of its compile time and two fifths of its run time, and its run reaches
+# no line or branch point of rtl/ that the other runs miss. It stays in the list for its assertions
+# and its cover properties.
+USER_COVERAGE_ONLY = {Path("dv/top")}
+# A testbench with less C++ than this is compiled as one unit, at the level of its fast code and
+# without the precompiled header, which costs more than it saves on a few files.
+SMALL_BUILD = 5_000_000
 # The time-outs of the test list are set for the simulator of the test target. Instrumented runs
 # can take several times as long.
 TIMEOUT_SCALE = 4
@@ -67,7 +79,6 @@ VERILATOR_OPTIONS = [
     "-Wno-style",
     "--top-module", "tb",
 ]
-RUNTIME = re.compile(r"^verilated.*\.[od]$")
 
 
 def flatten(path, lines):
@@ -92,6 +103,99 @@ def run_logged(command, log):
     return returncode, seconds
 
 
+def run_make(command, log, jobs):
+    """Runs make as a client of the job server, so that its compilers share the jobs of the whole
+    target. Returns the status and the CPU seconds of make and every process that it started."""
+    log.write(f"$ {shlex.join(command)}\n")
+    log.flush()
+    start = time.monotonic()
+    environment = dict(os.environ)
+    environment["MAKEFLAGS"] = f"-j --jobserver-auth={jobs.read_fd},{jobs.write_fd}"
+    # A cold cache costs a preprocessor run per file in ccache's default mode, and none in its
+    # depend mode, which takes the dependencies from the compiler's -MMD output instead.
+    environment["CCACHE_DEPEND"] = "1"
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=environment,
+                               pass_fds=(jobs.read_fd, jobs.write_fd), start_new_session=True)
+    timer = threading.Timer(BUILD_TIMEOUT, os.killpg, (process.pid, signal.SIGKILL))
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    log.write(f"# exit {returncode}, {time.monotonic() - start:.1f} s, {seconds:.1f} s CPU\n")
+    return returncode, seconds
+
+
+class Jobs:
+    """A make job server of as many tokens as jobs. Every step of the target holds one token while
+    it runs, and the compilers that make starts take the others, so the cores stay busy without
+    running more than the jobs at once. A free token goes to the ready step of the highest
+    priority, which is the earliest place in the runs list. While the compilers of a large
+    testbench run, the steps that come after it in the list wait, so that they get the cores first
+    and its runs start early."""
+
+    def __init__(self, jobs):
+        self.read_fd, self.write_fd = os.pipe()
+        os.write(self.write_fd, b"+" * jobs)
+        self.ready = []
+        self.order = itertools.count()
+        self.open = 0
+        self.compiling = []
+        self.condition = threading.Condition()
+
+    def add(self, priority, step, *args):
+        with self.condition:
+            heapq.heappush(self.ready, (priority, next(self.order), step, args))
+            self.open += 1
+            self.condition.notify_all()
+
+    def eligible(self):
+        return self.ready and (not self.compiling or self.ready[0][0] < min(self.compiling))
+
+    def run(self):
+        """Starts the ready steps until every step, and those that they added, has ended."""
+        while True:
+            with self.condition:
+                while not self.eligible() and self.open:
+                    self.condition.wait()
+                if not self.open:
+                    return
+            token = self.take()
+            with self.condition:
+                _, _, step, args = heapq.heappop(self.ready)
+            threading.Thread(target=self.finish, args=(token, step, args)).start()
+
+    @contextlib.contextmanager
+    def first(self, priority):
+        """Holds back the steps after priority while the compilers of a testbench run."""
+        with self.condition:
+            self.compiling.append(priority)
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.compiling.remove(priority)
+                self.condition.notify_all()
+
+    def take(self):
+        # Make sets the pipe to non-blocking, so a token is waited for here.
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                return os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+
+    def finish(self, token, step, args):
+        try:
+            step(*args)
+        finally:
+            os.write(self.write_fd, token)
+            with self.condition:
+                self.open -= 1
+                self.condition.notify_all()
+
+
 def slug(directory):
     return str(directory).strip("/").replace("/", "_")
 
@@ -100,12 +204,12 @@ class Builder:
     """Verilates and compiles each testbench once. The simulator's own run-time objects are the
     same for every testbench, so they are compiled once and copied into the later builds."""
 
-    def __init__(self, work, jobs):
+    def __init__(self, work):
         self.work = work
-        self.jobs = jobs
         self.runtime = work / "build" / "runtime"
         self.runtime_lock = threading.Lock()
         self.cpu = {}
+        self.verilate_cpu = {}
         shutil.rmtree(self.runtime, ignore_errors=True)
 
     def verilate(self, directory, scenarios):
@@ -120,56 +224,74 @@ class Builder:
             lines += ["+define+GCTP_SCENARIO_SET"]
             lines += [f"+define+GCTP_SCENARIO_{name}" for name in sorted(scenarios)]
         files.write_text("\n".join(lines) + "\n")
-        command = ["verilator", *VERILATOR_OPTIONS, str(CONFIG), "-f", str(files),
-                   "-Mdir", str(objects)]
+        options = [option for option in VERILATOR_OPTIONS
+                   if option != "--coverage-line" or directory not in USER_COVERAGE_ONLY]
+        command = ["verilator", *options, str(CONFIG), "-f", str(files), "-Mdir", str(objects)]
         with open(target / "build.log", "w") as log:
             status, seconds = run_logged(command, log)
         size = sum(path.stat().st_size for path in objects.glob("*.cpp")) if not status else 0
         self.cpu[directory] = seconds
+        self.verilate_cpu[directory] = seconds
         return status == 0, size
 
-    def compile(self, directory, jobs):
+    def runtime_objects(self, objects):
+        """The simulator's run-time objects that the build links, from its class list."""
+        text = (objects / "Vtb_classes.mk").read_text().replace("\\\n", " ")
+        names = []
+        for line in text.splitlines():
+            words = line.split()
+            if words[:2] in (["VM_GLOBAL_FAST", "+="], ["VM_GLOBAL_SLOW", "+="]):
+                names += [f"{name}.o" for name in words[2:]]
+        return names
+
+    def compile(self, directory, size, jobs, priority):
         objects = self.work / "build" / slug(directory) / "obj"
         target = objects.parent
-        fast = OPT_FAST if directory in OPTIMIZED else OPT_SLOW
-        command = ["make", "-s", "-C", str(objects), "-f", "Vtb.mk", f"-j{jobs}",
-                   f"OPT_FAST={fast}", f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
+        fast = OPTIMIZED.get(directory, OPT_SLOW)
+        command = ["make", "-s", "-C", str(objects), "-f", "Vtb.mk", f"OPT_FAST={fast}",
+                   f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
         if shutil.which("ccache"):
             command.append("OBJCACHE=ccache")
-        with self.runtime_lock:
-            if self.runtime.is_dir():
-                for path in self.runtime.iterdir():
-                    shutil.copy(path, objects / path.name)
+        if size < SMALL_BUILD:
+            command.append("VM_PARALLEL_BUILDS=0")
+        status, seconds = 0, 0
         with open(target / "build.log", "a") as log:
-            status, seconds = 0, 0
+            with self.runtime_lock:
+                if not self.runtime.is_dir():
+                    names = self.runtime_objects(objects)
+                    status, seconds = run_make(command + names, log, jobs)
+                    if not status:
+                        self.runtime.mkdir()
+                        for name in names:
+                            for path in objects.glob(name[:-2] + ".[od]"):
+                                shutil.copy(path, self.runtime / path.name)
+                else:
+                    for path in self.runtime.iterdir():
+                        shutil.copy(path, objects / path.name)
             # At one level for both halves, one precompiled header serves both. The second is a
             # link to the first, which make then takes as up to date.
-            if fast == OPT_SLOW:
-                status, seconds = run_logged(command + [f"{PCH}.fast.gch"], log)
+            if not status and fast == OPT_SLOW and size >= SMALL_BUILD:
+                status, more = run_make(command + [f"{PCH}.fast.gch"], log, jobs)
+                seconds += more
                 if not status:
                     os.link(objects / f"{PCH}.fast.gch", objects / f"{PCH}.slow.gch")
             if not status:
-                status, more = run_logged(command, log)
+                with jobs.first(priority) if size >= SMALL_BUILD else contextlib.nullcontext():
+                    status, more = run_make(command, log, jobs)
                 seconds += more
         self.cpu[directory] = self.cpu.get(directory, 0) + seconds
         binary = objects / "Vtb"
         if status or not binary.exists():
             return None
-        with self.runtime_lock:
-            if not self.runtime.is_dir():
-                self.runtime.mkdir()
-                for path in objects.iterdir():
-                    if RUNTIME.match(path.name):
-                        shutil.copy(path, self.runtime / path.name)
         return binary
 
 
 def run_test(test, binary, work):
-    reason = run_seeds(test, binary, work)
+    reason, seconds = run_seeds(test, binary, work)
     if reason:
         for path in (work / "data").glob(f"{test.name}.*"):
             path.unlink()
-    return reason
+    return reason, seconds
 
 
 def scenario_of(test):
@@ -187,6 +309,7 @@ def run_seeds(test, binary, work):
     data = work / "data"
     test_dir = (work / "run" / test.name).resolve()
     test_dir.mkdir(parents=True, exist_ok=True)
+    seconds = 0
     with open(log_path, "w") as log:
         for seed in test.seeds:
             dat = data / f"{test.name}.{seed}.dat"
@@ -195,17 +318,18 @@ def run_seeds(test, binary, work):
             # Every flop and memory of the whole testbench starts from a random value of the seed.
             command = " ".join([str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                                 f"+verilator+coverage+file+{partial}", *plusargs])
-            returncode, text, timed_out = run_tests.run_command(
-                command, dict(os.environ), log, timeout)[:3]
+            returncode, text, timed_out, cpu = run_tests.run_command(
+                command, dict(os.environ), log, timeout)
+            seconds += cpu
             reason = run_tests.check_output(text, returncode, timed_out, timeout, True)
             if reason is None and "%Error" in text:
                 reason = "%Error in log"
             if reason is None and not partial.exists():
                 reason = "no coverage data written"
             if reason:
-                return f"seed {seed}: {reason}"
+                return f"seed {seed}: {reason}", seconds
             partial.rename(dat)
-    return None
+    return None, seconds
 
 
 def read_runs(tests):
@@ -265,11 +389,6 @@ def collect_goals(tests, test_logs, goals):
     return problems
 
 
-def cpu_seconds():
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    return usage.ru_utime + usage.ru_stime
-
-
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage in Verilator.")
     parser.add_argument("names", nargs="*", help=f"tests to run (default: the runs of {RUNS})")
@@ -325,32 +444,17 @@ def main():
                 test.seeds = seeds
                 selected.append(test)
 
-        # VERILATION
-        # All testbenches are verilated first, so that the large ones are known and built first.
-        directories = sorted({test.directory for test in selected}, key=str)
-        scenarios = [{scenario_of(test) for test in selected if test.directory == directory} - {None}
-                     for directory in directories]
-        builder = Builder(work, options.jobs)
-        sizes = {}
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            for directory, (ok, size) in zip(directories,
-                                             pool.map(builder.verilate, directories, scenarios)):
-                sizes[directory] = size if ok else None
-                if not ok:
-                    build_log = work / "build" / slug(directory) / "build.log"
-                    print(f"FAIL {directory}: verilation failed (see {build_log})", flush=True)
-        verilate_cpu = cpu_seconds()
-
-        # COMPILATION AND RUNS
-        # Each testbench's runs start as soon as it is compiled. Large builds take every job, one
-        # at a time, ahead of the small ones, which share the jobs among them.
-        by_directory = {}
-        for test in selected:
-            by_directory.setdefault(test.directory, []).append(test)
-        large = [d for d in directories if sizes[d] is not None and sizes[d] > LARGE_BUILD]
-        small = [d for d in directories if sizes[d] is not None and sizes[d] <= LARGE_BUILD]
-        large.sort(key=lambda d: -sizes[d])
+        # VERILATION, COMPILATION AND RUNS
+        # Each testbench is compiled as soon as it is verilated, and its runs start as soon as it
+        # is compiled. The list is ordered by cost, so the long chains start first.
+        directories = list(dict.fromkeys(test.directory for test in selected))
+        by_directory = {directory: [test for test in selected if test.directory == directory]
+                        for directory in directories}
+        rank = {test.name: number for number, test in enumerate(selected)}
+        builder = Builder(work)
+        jobs = Jobs(options.jobs)
         print_lock = threading.Lock()
+        run_cpu = {}
 
         def report(name, reason):
             with print_lock:
@@ -360,40 +464,56 @@ def main():
                 else:
                     print(f"PASS {name}", flush=True)
 
-        def timed_compile(directory, jobs):
+        def run_step(test, binary):
+            try:
+                reason, run_cpu[test.name] = run_test(test, binary, work)
+            except Exception as error:
+                reason = f"run stopped: {error}"
+            report(test.name, reason)
+
+        def compile_step(directory, size):
             began = time.monotonic()
-            return builder.compile(directory, jobs), time.monotonic() - began
+            try:
+                binary = builder.compile(directory, size, jobs,
+                                         rank[by_directory[directory][0].name])
+            except Exception as error:
+                print(f"FAIL {directory}: {error}", flush=True)
+                binary = None
+            build_log = work / "build" / slug(directory) / "build.log"
+            with print_lock:
+                if binary:
+                    print(f"BUILD {directory}: compiled in {time.monotonic() - began:.0f} s "
+                          f"({builder.cpu[directory]:.0f} s CPU with the verilation)", flush=True)
+                else:
+                    print(f"FAIL {directory}: compilation failed (see {build_log})", flush=True)
+            for test in by_directory[directory]:
+                if binary is None:
+                    report(test.name, "testbench does not build")
+                else:
+                    jobs.add(rank[test.name], run_step, test, binary)
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            runs = []
-
-            def compiled(directory, binary, seconds):
-                with print_lock:
-                    note = f"compiled in {seconds:.0f} s ({builder.cpu[directory]:.0f} s CPU " \
-                        "with the verilation)" \
-                        if binary else \
-                        f"compilation failed (see {work / 'build' / slug(directory) / 'build.log'})"
-                    print(f"{'BUILD' if binary else 'FAIL'} {directory}: {note}", flush=True)
+        def verilate_step(directory):
+            scenarios = {scenario_of(test) for test in by_directory[directory]} - {None}
+            try:
+                ok, size = builder.verilate(directory, scenarios)
+            except Exception as error:
+                print(f"FAIL {directory}: {error}", flush=True)
+                ok, size = False, 0
+            if ok:
+                jobs.add(rank[by_directory[directory][0].name], compile_step, directory, size)
+            else:
+                build_log = work / "build" / slug(directory) / "build.log"
+                print(f"FAIL {directory}: verilation failed (see {build_log})", flush=True)
                 for test in by_directory[directory]:
-                    if binary is None:
-                        report(test.name, "testbench does not build")
-                    else:
-                        runs.append((test, pool.submit(run_test, test, binary, work)))
+                    report(test.name, "testbench does not build")
 
-            for directory in large:
-                compiled(directory, *timed_compile(directory, options.jobs))
-            small_jobs = {directory: pool.submit(timed_compile, directory, 1)
-                          for directory in small}
-            for directory, future in small_jobs.items():
-                compiled(directory, *future.result())
-            for directory in directories:
-                if sizes[directory] is None:
-                    for test in by_directory[directory]:
-                        report(test.name, "testbench does not build")
-            for test, future in runs:
-                report(test.name, future.result())
-        print(f"verilation {verilate_cpu / 60:.1f} CPU minutes; builds and runs "
-              f"{(cpu_seconds() - verilate_cpu) / 60:.1f} CPU minutes", flush=True)
+        for directory in directories:
+            jobs.add(rank[by_directory[directory][0].name], verilate_step, directory)
+        jobs.run()
+        build_cpu = sum(builder.cpu.values())
+        print(f"builds {build_cpu / 60:.1f} CPU minutes (verilation "
+              f"{sum(builder.verilate_cpu.values()) / 60:.1f}); runs "
+              f"{sum(run_cpu.values()) / 60:.1f} CPU minutes", flush=True)
 
     # MERGE AND REPORT
     data = sorted(str(path) for path in (work / "data").glob("*.dat"))
