@@ -742,7 +742,8 @@ chose them from the data of one coverage run of every CI seed of every testbench
 that together they reach every line and branch point that those runs reached. Every other scenario
 and seed runs in ``make test`` alone, where the model checks it. The list is kept by hand and is
 chosen again when a change moves the figure of a file, and the target fails when a testbench of the
-test list has no run in it.
+test list has no run in it. It is ordered by the time of a build and its runs, the longest first,
+because the target starts them in that order.
 
 When the list was chosen, its 33 runs reached 99.9% of the lines (3,209 of 3,213) and 99.9% of
 the branches (1,291 of 1,292), the same figures as all 122 runs, in 40.9 CPU minutes, where the
@@ -754,6 +755,20 @@ branches. The coverage run of ``prescaler_accumulator`` takes 10^6 TBPs per item
 in the list), against 2^24 in ``make test``, because its Verilator build runs it about 30 times
 slower than the simulator. A plusarg in the list, written after the seeds, applies to that run
 alone.
+
+The full-size central testbench is built with user coverage and assertions but without line
+coverage. Its run, ``top_release_resets``, reaches no line or branch point that the other runs
+miss, so every per-file figure is the same without it, and line coverage took a third of the
+compile time of that build and two fifths of its run time. The run stays for its assertions and
+for ``c_busy_interval``. The layout-size scenarios do not reach that property, because they keep
+the busy inputs quiet or end within the first interval of the busy monitor (4,096 crossings at
+reset), and the 52,000 cycles of ``top_release_resets`` are within a fifth of the shortest central
+scenario.
+
+Each testbench is compiled as soon as it is verilated, and its runs start as soon as it is built.
+The target shares its jobs among all of this through a make job server. While a large testbench
+compiles, the work after it in the list waits, so that its compilers get the cores and its runs
+start early.
 
 Each run starts from a random state of its seed. It passes on its own assertions and testbench
 checks, because the model compared the same scenario in ``make test``. A top-level build registers
@@ -877,10 +892,13 @@ The proofs run SymbiYosys on the core at the formal size of 16 items, 8 terms, 2
 result, the engine, the induction length, PDR frame or bounded depth, the number of assertions, and
 the CPU and wall time. A task passes only when the prover reports a pass. A counterexample, an
 error, an induction that does not close, a process over ``FORMAL_CPU_LIMIT`` CPU seconds or a task
-over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 40
+over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 34
 CPU minutes, which leaves room for a machine 1.7 times slower than the one of the figures below.
-The run of ``make formal`` in CI passed all 29 tasks in 22.9 CPU minutes and 4.1 minutes on eight
-cores. The longest task took about 200 CPU seconds (``core p1_l1a_tav``).
+A run of ``make formal`` with ``FORMAL_PARALLEL=2`` on a shared eight-core machine passed all 30
+tasks in 19.3 CPU minutes and 9.5 minutes. The longest tasks took about 155 CPU seconds
+(``core p2_limits`` and ``core p1_tav``). The CPU time of a PDR task varied by up to a factor of two
+between our runs (``core p1_tav`` took 70 to 154 seconds), because the prover sets an output aside
+after a time limit and takes it up again in a later pass, and the machine was shared.
 
 Harness
 ~~~~~~~
@@ -904,6 +922,13 @@ the readout, counter, histogram and monitor units as black boxes with free outpu
 sees them only through readout busy and the counter drain, which every task frees anyway. Where a
 task takes another task's assertions as assumptions, the table names the task that proves them, and
 no chain of assumptions comes back to itself.
+
+Two tasks free signals inside the stages they check. ``core p1_tav`` frees the enable and partition
+that the item output table gives the TAV stream, because they only mask the stored TAP bits that
+form TAV. ``core p1_l1a_tav`` frees the TAP bits, which the veto unit and the checker both read. The
+configuration checks run as two tasks, ``core p4_when`` for the timing of bank flips and copy loads
+and ``core p4_copy`` for the contents of the copies and shadows, because together they took less
+than half the time of one task. None of this changes the formal size.
 
 Properties
 ~~~~~~~~~~
@@ -937,7 +962,7 @@ Properties
    * - configuration changes only on an orbit boundary
      - ``a_p4_blk_first_at_zero``, ``a_p4_bank_flip``, ``a_p4_*_load_when``, ``a_p4_*_copy_*``,
        ``a_p4_shadow_held``, ``a_p4_map_*``
-     - ``core p4_config``, ``core p4_map``
+     - ``core p4_when``, ``core p4_copy``, ``core p4_map``
      - abc pdr
      - unbounded
    * - the timing word of event n leaves in crossing n + 8 with the results of event n
@@ -949,7 +974,7 @@ Properties
    * - L1A implies TAV
      - ``a_p1_l1a_has_tav``
      - ``core p1_l1a_tav``
-     - abc bmc3
+     - abc scorr, bmc3
      - bounded, 200 cycles (20 crossings) from reset
    * - calibration grants and calibration bits isolated by partition
      - ``a_cal_local``, ``a_cal_one_grant``, ``a_cal_events_only``, ``a_tw_calibration``
@@ -1104,8 +1129,8 @@ check does not count.
      - configuration only at a block boundary (``a_p4_veto_load_when``)
      - the veto unit loads its active copy on every swap request, not only at the first event of a
        block (``gctp_veto.v``)
-     - ``core p4_config``
-     - counterexample in frame 129
+     - ``core p4_when``
+     - counterexample in frame 122
      - ``top_swap_all``
      - ``a_p4_veto_load_when`` fails, seed 1
    * - p5

@@ -16,10 +16,11 @@ cover: default
 # unset) did not finish induction within 15 minutes, so it is not a task. The counter RAMs are
 # replaced by a model that keeps the watched row exactly and reads free values from every other row,
 # which only adds behaviour. The cover task reaches a closed read of a non-zero count, the next
-# boundary and an L1A on its first crossing. The bmc task checks the properties alone, without the
-# invariants, on TBP of item 11 for 200 cycles from reset, and serves the deliberate test bug p5,
-# which it finds at cycle 197. A run on the design as it is passed cycles 0 to 196 in five CPU
-# minutes and did not finish cycle 197 in ten more.
+# boundary and an L1A on its first crossing, none of them before step 255, so it looks for them
+# from step 250 on. The bmc task checks the properties alone, without the invariants, on TBP of
+# item 11 for 200 cycles from reset, and serves the deliberate test bug p5, which it finds at cycle
+# 197. A run on the design as it is passed cycles 0 to 196 in five CPU minutes and did not finish
+# cycle 197 in ten more.
 # Yosys writes the cover traces from each witness with its sim pass, which also replays the
 # witness. The prover's own trace dump read back every signal of every step and took most of the
 # cover task's time.
@@ -40,6 +41,7 @@ bmc: mode bmc
 bmc: depth 200
 cover: mode cover
 cover: depth 330
+cover: skip 250
 cover: vcd_sim on
 
 [engines]
