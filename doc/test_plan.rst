@@ -247,7 +247,8 @@ Tests
      - 1,000 bucket vetoes
      - token rule over event crossings, tokens kept across a settings change
    * - ``top_long_windows``
-     - dead-time and buckets of 65,535 crossings run for 20 orbits
+     - dead-time and buckets of 65,535 crossings run until they end (about 18.4 orbits) and 200
+       crossings more
      - 3 L1As after a full window
      - end of the longest windows, counting past orbit wraps
    * - ``top_busy_mask``
