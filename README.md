@@ -97,7 +97,7 @@ formal mutants`, printing the wall and CPU minutes of each target and of the who
 | `make test-NAME` | one registered test on its CI seeds |
 | `make test-long`, `make test-long-NAME` | every seed (`seed=` and `long=`) of every test or of one test, logs in `build/test-long` |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line, branch and user coverage in Verilator on the runs of `dv/coverage/runs.list` (one CI seed of every registered testbench and the top-level scenarios that the per-file figures need), each from a random start state; lines and branches of every file of `rtl/` and of the whole against 90%; the test plan's cover goals, those of the model read from the last `make test`, which must run first |
+| `make coverage` | line, branch and user coverage in Verilator on the runs of `dv/coverage/runs.list` (one CI seed of every registered testbench and the top-level scenarios that the per-file figures need; the full-size central testbench with user coverage alone), each from a random start state; lines and branches of every file of `rtl/` and of the whole against 90%; the test plan's cover goals, those of the model read from the last `make test`, which must run first |
 | `make formal` | every SymbiYosys task at the formal size in one run; each task's result, engine, depth or induction length and CPU time in `build/formal/formal.log` |
 | `make planted` | the deliberate test bugs of `formal/planted.tsv`, each on a copy of the RTL, against its proof and its assertion (outside CI) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, with the equivalence proofs of surviving rows |
@@ -139,11 +139,11 @@ Measured on this release with the make target named in each row.
 | prescale accuracy of raised items, random mode, 100,000 TBPs | within 3 sigma of 1/(P·2^k) | shift 1: P = 1: -0.04 sigma; 1.5: +1.78 sigma; 7.25: -1.95 sigma; 1,000: -0.42 sigma. Shift 3: -0.31, +0.18, -0.37 and +0.71 sigma; deterministic mode exactly floor(K/(P·2^k)) in both segments | `make prescale-accuracy` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
-| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 29 tasks pass in 22.9 CPU minutes and 4.1 minutes wall in CI. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 30 tasks pass in 18.1 CPU minutes and 2.8 minutes wall in CI. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) and hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.8% (3,484 of 3,490) and branches 99.9% (1,405 of 1,406) over the 35 runs of `dv/coverage/runs.list`, one of every registered testbench (6 of them top-level scenarios); lowest files `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches, `gctp_prescaler.v` at 98.2% and `gctp_hot_items.v` at 99.0% of lines; every model goal reached in the runs of `make test`, and all 17 cover properties of the test plan, each in the run that it names; 149 line points and 38 branches excluded, each with its reason; 48.1 CPU minutes and 9.5 minutes wall in CI | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 55 rows of 17 units: 42 killed, 11 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 12.1 CPU minutes in CI | `make mutants` |
-| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 26.1 minutes wall and 133.2 CPU minutes for the six targets on a clean clone with an empty HOME: lint 0.8, test 49.2, elab 0.1, coverage 48.1, formal 23.0, mutants 12.1. Not met (see the known issues) | `.ci/run` |
+| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.8% (3,484 of 3,490) and branches 99.9% (1,405 of 1,406) over the 35 runs of `dv/coverage/runs.list`, one of every registered testbench (6 of them top-level scenarios; the full-size central testbench, whose run reaches no line or branch point that the others miss, is built without line coverage and runs for its assertions and cover properties); lowest files `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches, `gctp_prescaler.v` at 98.2% and `gctp_hot_items.v` at 99.0% of lines; every model goal reached in the runs of `make test`, and all 17 cover properties of the test plan, each in the run that it names; 149 line points and 38 branches excluded, each with its reason; 30.0 CPU minutes and 4.4 minutes wall in CI | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 55 rows of 17 units: 42 killed, 11 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 7.2 CPU minutes in CI | `make mutants` |
+| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 15.9 minutes wall and 103.6 CPU minutes for the six targets on a clean clone with an empty HOME: lint 0.8, test 47.5, elab 0.0, coverage 30.0, formal 18.1, mutants 7.2. On 2 cores that would be about 52 minutes at this machine's speed (estimated from the CPU time, not run) | `.ci/run` |
 | synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +332.9 ps by the synthesis estimate, 2,332,814 cells, 290 RAM macros | `make synth` |
 | synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +29.6 ps by the synthesis estimate, on the orbit counter's increment, 908,779 cells, 260 RAM macros | `make synth` |
 | unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | hot-item unit +944.0 ps (152,471 cells), prescaler +442.3 ps, monitoring port +646.5 ps, register block +894.4 ps, readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps | `make synth-gctp_hot_items` and likewise |
@@ -190,15 +190,9 @@ judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: `.ci/run` took 26.1 minutes and 133.2 CPU minutes on this 8-core machine, against the
-  aim of about 20 minutes and the limit of 120 CPU minutes. The same targets before the cuts of
-  this release took 280.8 CPU minutes on a machine of this kind. The cuts: coverage from a chosen
-  set of 35 runs with the model's goals taken from `make test` (48.1 CPU minutes from 160.9),
-  faster proof engines, each mutant against the shortest test that kills it, proofs before tests
-  for mutants with a proof job, and m030 waived. What remains is mostly simulation: `make test`
-  spends 49.2 CPU minutes, most of them in the simulator on the full-size top-level scenarios, and
-  the coverage builds about 37 CPU minutes compiling every registered testbench in Verilator. On 2
-  cores the run would need about 70 minutes at this machine's speed.
+- CI time varies between runs on this machine: the same unchanged top-level test took up to about
+  40% more CPU time in one run than in another, and a PDR proof up to twice as long. The figure
+  of 103.6 CPU minutes is from one run.
 - Layout size: the reduced builds have 287,753 (stand-alone) and 279,981 (central) cells after
   synthesis, against the aim of about 150,000, after a second attempt. The histogrammer,
   monitoring port, readout builder and register file barely shrink with the parameters, and fewer
