@@ -207,12 +207,21 @@ class Periphery:
 
     # READOUT BUSY AND RECORDS
     def _busy_rule(self, s, time):
-        """Readout busy by occupancy, with the handshakes up to `time`.
+        """Readout busy by occupancy, with the handshakes up to `time`."""
+        return self._busy_of_queued(len(s.kept) - s.completed(time))
+
+    def _busy_of_queued(self, queued):
+        """Readout busy with `queued` records in the queue, for a count or an array of counts.
 
         Slots need no term: with PARTS entries free at most 16 - PARTS records hold at most
         5 (16 - PARTS) crossings."""
-        queued = len(s.kept) - s.completed(time)
         return QUEUE_RECORDS - queued < self.model.b.parts
+
+    @staticmethod
+    def _long_wait(k, first, ro_ctrl):
+        """Whether the oldest record, made at crossing first, has waited longer than a rule of
+        slots would allow at the decision of event k, for numbers or arrays."""
+        return k + 2 - first + 1 > QUEUE_SLOTS - (2 * window_of(ro_ctrl) + 4)
 
     def readout_busy(self, k, ro_ctrl):
         """Readout busy seen by the decision of event k."""
@@ -221,8 +230,7 @@ class Periphery:
         busy = self._busy_rule(s, time)
         s.busy[k] = busy
         start = s.completed(time)
-        if not busy and start < len(s.kept) \
-                and k + 2 - s.kept[start].first + 1 > QUEUE_SLOTS - (2 * window_of(ro_ctrl) + 4):
+        if not busy and start < len(s.kept) and self._long_wait(k, s.kept[start].first, ro_ctrl):
             self._bump("readout_long_wait_decisions")  # busy under a rule of slots from the oldest
 
         # decisions that a last handshake one edge earlier or later would have changed
@@ -238,7 +246,6 @@ class Periphery:
     def readout_busy_many(self, ks, ro_ctrl):
         """readout_busy of the events ks in order, when none of them queues a record."""
         s = self._segment()
-        parts = self.model.b.parts
         times = s.t0 + PHASES * (ks + 2) + BUSY_VIEW_PHASE
 
         # Only the records ending near these events are looked at.
@@ -248,15 +255,13 @@ class Periphery:
         queued = len(s.kept)
 
         def busy_rule(time):
-            return QUEUE_RECORDS - (queued - lo - np.searchsorted(ends, time, side="right")) \
-                < parts
+            return self._busy_of_queued(queued - lo - np.searchsorted(ends, time, side="right"))
 
         busy = busy_rule(times)
         start = lo + np.searchsorted(ends, times, side="right")
         firsts = np.array([record.first for record in s.kept[lo:hi + 1]] + [0], dtype=np.int64)
         first = firsts[np.minimum(start - lo, len(firsts) - 1)]
-        waits = ~busy & (start < queued) \
-            & (ks + 2 - first + 1 > QUEUE_SLOTS - (2 * window_of(ro_ctrl) + 4))
+        waits = ~busy & (start < queued) & self._long_wait(ks, first, ro_ctrl)
         s.busy.update(zip(ks.tolist(), busy.tolist()))
 
         # counts in the order that one event at a time would first have made them
