@@ -501,6 +501,90 @@ load stage by stage, so the last events of the old block finish with the old sel
 software read takes any cycle the event leaves free and is answered one cycle after it is issued.
 ``hist_closed_ready`` drops for one cycle at the change-over in crossing n0+5.
 
+Per-bunch TAV unit
+------------------
+
+``gctp_bunch_tav`` counts the TAV stream into one 32-bit bin per item and crossing number, with one
+set of bins per block parity. A set is a group of single-port banks behind ``gctp_ram_sp``. With
+L = ITEMS/8 lanes per slot, a word holds the bins of W = min(4, L) lanes of one slot, lane Wg + j
+in bits 32j+31:32j, so a slot has G = L/W words. Bank (g, p) of a set holds word g of the
+slots of parity p, at address 4b + (s div 2) for slot s and crossing number b, so it is 4 x ORBIT
+words of 32W bits. A set has 2G banks: 64 at full size in the central build, 16 in the stand-alone
+build, 4 in the layout builds and 2 in the formal build, where a word holds two bins. ITEMS must be a
+multiple of 16, so that items 2c and 2c+1 always share a word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``phase``, ``phase_locked``, ``xing_bcid``, ``blk_parity``
+     - in
+     - schedule, crossing number and block parity of event c in local crossing c
+   * - ``dec_valid``, ``dec_blk_first``
+     - in
+     - event c-2 is an event, and the first of a block
+   * - ``tav_valid``, ``tav_slot[2:0]``, ``tav_bits[ITEMS/8-1:0]``
+     - in
+     - TAV stream of event c-3, slot s in phase s+1 of local crossing c
+   * - ``tav_rd_valid``, ``tav_rd_pair[PAIR_W-1:0]``, ``tav_rd_bin[11:0]``
+     - in
+     - read of item pair c at crossing b in the closed set, one per cycle, never refused
+       (PAIR_W = log2(ITEMS/2))
+   * - ``tav_rd_ack``, ``tav_rd_data[63:0]``
+     - out
+     - the answer, exactly ``GCTP_TAV_RD_LATENCY`` = 3 cycles after the request: item 2c in bits
+       31:0 and 2c+1 in bits 63:32, zero for a crossing that no event of the block visited and for
+       b at or above ORBIT or c at or above ITEMS/2
+   * - ``tav_closed_ready``
+     - out
+     - the closed set holds a whole block; low after reset until the first change-over and in the
+       cycle after each change-over
+
+Event n is taken at phase 9 of local crossings n to n+2 (crossing number and parity, then
+``dec_valid`` and ``dec_blk_first``), so in crossing n+3, when its TAV beats arrive, the unit holds
+its row b, its set k, whether it is an event and whether it starts a block. Per beat the schedule is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle, for slot s of event n in local crossing n+3
+     - step
+   * - phase 0
+     - the row's written flag of set k is looked up; on a block's first event set k becomes the open
+       set, its flags clear and the other set becomes the closed set; the row's flag is set
+   * - phase s+1
+     - beat arrives; on a later visit of the row, each word of the slot with a TAV bit set is read
+       from bank (g, s mod 2) of set k
+   * - phase s+2
+     - the bank output, after the macro select, is registered
+   * - phase s+3
+     - the sum (zero on the row's first visit in the block, otherwise the word read, plus one per TAV
+       bit) is registered
+   * - phase s+4 (phases 10 and 11 are phases 0 and 1 of crossing n+4)
+     - on the row's first visit every word of the slot is written, otherwise each word that was read
+
+Even-slot banks read in phases 1, 3, 5 and 7 and write in 4, 6, 8 and 0, odd-slot banks read in 2,
+4, 6 and 8 and write in 5, 7, 9 and 1, so no bank is asked for two accesses in a cycle and no beat
+waits. A re-lock that repeats a crossing number on the next crossing reads slot s in phase s+1 of
+that crossing, after its write in phase s+4 of the crossing before. Only the open set counts, so
+the closed set's banks serve the reads: a read addresses bank (g, p) of the closed set in the cycle
+of the request, the macro select is registered in the next cycle, and the half word, the bank and
+the written flag are selected into the answer register in the cycle after that. A core reset clears
+every flag and stage, and set 0 is open after it.
+
+For the testbench the unit keeps its bank writes on named nets, from which a bound monitor rebuilds
+a set's contents:
+
+- ``bank_write[4G-1:0]``, one bit per bank written in the cycle, bank (g, p) of set k in bit
+  2Gk + 2g + p;
+- ``bank_write_addr_even`` and ``bank_write_addr_odd``, the address written in the banks of each
+  slot parity (one address per parity in a cycle);
+- ``bank_write_data[2G x 32W - 1:0]``, the word written in bank (g, p) of either set in bits
+  starting at 32W(2g + p);
+- ``written0_reg[ORBIT-1:0]`` and ``written1_reg[ORBIT-1:0]``, the written flags of each set.
+
 Monitoring port
 ---------------
 

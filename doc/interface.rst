@@ -1183,10 +1183,34 @@ block reads zero.
 - Sets follow the counters: the histogram set of a block is closed together with its counter set,
   and ``MON_STATUS.closed_ready`` covers both. Software reads only the closed set.
 
+Per-bunch TAV counts
+--------------------
+
+Every item has, in every block, one 32-bit bin per crossing number b (0 to ORBIT-1) that counts the
+events of the block with crossing number b and the item's TAV set. Every TAV of every event is
+counted, whatever the rate, so an item whose TAV is set on every crossing of a block gets one count
+per orbit in each of its ORBIT bins. The sum over b of an item's bins equals its TAV counter of the
+same block. Bins wrap at 2^32, which no block reaches in practice.
+
+- Sets follow the counters: each block parity has its own set, the set of a block is closed together
+  with its counter set, and ``MON_STATUS.closed_ready`` covers it. Counting never touches the closed
+  set, which holds its block's counts until the set is opened again two blocks later. The open set
+  cannot be read.
+- A bin of a crossing number that no event of the block visited reads zero, so after a re-lock, an
+  early or missing orbit pulse or a core reset a bin never holds counts of an earlier block. A
+  crossing that is not an event (before the crossing lock) counts nothing.
+- A core reset empties both sets: every bin reads zero until counted again. Table RAMs need no
+  clearing for this.
+- The bins are read through the monitoring port, item-major, so that a burst runs along the
+  crossings of one item pair (see the monitoring port). At one beat per cycle a whole set takes
+  ITEMS/2 x ORBIT beats, about ITEMS/20 orbits (51 orbits in the central build), so software reads
+  the items it needs, or holds the next boundary with the release handshake (``LB_STATUS.unreleased``)
+  until it has read the set.
+
 Monitoring port
 ---------------
 
-``s_axi_*`` is an AXI4 slave with a 24-bit byte address and 64-bit data (``awid``, ``awaddr``,
+``s_axi_*`` is an AXI4 slave with a 25-bit byte address and 64-bit data (``awid``, ``awaddr``,
 ``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``,
 ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``,
 ``arsize``, ``arburst``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``,
@@ -1211,6 +1235,9 @@ Monitoring port
    * - 0x200000 + 8(12b + c)
      - packed view: crossing b, channels 4c to 4c+3 (channel 4c + j in bits 16j+15:16j), 16 bits each,
        saturating at 65,535
+   * - 0x1000000 + 8(4096c + b)
+     - closed per-bunch TAV set, crossing b, items 2c (bits 31:0) and 2c+1 (bits 63:32), c below
+       ITEMS/2
 
 - Reads accept INCR bursts of 1 to 256 beats with ``arsize`` 3. Bursts are served one at a time, in
   order, and a new read address is accepted after the last beat of the previous burst has been
@@ -1220,8 +1247,9 @@ Monitoring port
   region into the next or into unmapped space. A beat is answered from the state at the time the
   port fetches it, which is before its handshake and after the address handshake of its burst. A
   beat at an unmapped address, a beat of a burst with another size or burst type, and a closed-set
-  beat (counters or raised mask) while ``MON_STATUS.closed_ready`` is 0 return SLVERR with data
-  zero. Other beats return OKAY. Crossings b at or above ORBIT are unmapped.
+  beat (counters, raised mask, histogram or per-bunch TAV bins) while ``MON_STATUS.closed_ready`` is 0 return SLVERR with data
+  zero. Other beats return OKAY. Crossings b at or above ORBIT, and item pairs c at or above
+  ITEMS/2, are unmapped. Beat addresses of a burst are formed modulo 2^25.
 - Writes are refused: the address is accepted, every data beat up to ``wlast`` is taken, and one
   response with ``bid`` = ``awid`` and SLVERR follows. Nothing changes. Reads and writes proceed
   independently.
@@ -1239,6 +1267,15 @@ Monitoring port
   empties the queue. Software reads both beats of a record in one burst: a lone beat at 0x020008
   removes the oldest record, which may have arrived after an earlier beat at 0x020000 found the
   queue empty.
+
+- Sequential beats of the per-bunch TAV region are served at about one beat per cycle while
+  ``rready`` is high, also across the end of one item pair's crossings into the next pair.
+- *Reads at the change-over.* ``MON_STATUS.closed_ready`` clears in the cycle the boundary queues the
+  closing block's record, before any closed set changes. A closed-set beat fetched before that cycle
+  returns the block that closed at the previous boundary, and one fetched from that cycle until
+  ``closed_ready`` is set again returns SLVERR with data zero. Once ``closed_ready`` is set, every
+  closed-set beat returns the block that has just closed. So within one burst the beats that return
+  OKAY all belong to one block.
 
 ``MON_STATUS``: [0] closed_ready, [5:1] block records queued, [6] record_lost.
 

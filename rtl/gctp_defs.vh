@@ -74,6 +74,12 @@ localparam integer GCTP_HOT_CTRL_BITS = 16;
 localparam integer GCTP_HOT_COMMIT_XING = 2;  // flags change in phase 0 of crossing c + 2
 localparam [6:0] GCTP_MENU_GROUPS = 7'b0111110;  // LB_ARM groups that clear the rule
 
+// PER-BUNCH TAV COUNTS
+localparam integer GCTP_TAV_BIN_W = 32;
+localparam integer GCTP_TAV_BINS_PER_WORD = 4;  // at most, fewer when a slot has fewer lanes
+localparam integer GCTP_TAV_RD_LATENCY = 3;  // cycles from a closed-set read to its answer
+localparam [24:0] GCTP_MON_TAV_BASE = 25'h1000000;
+
 // TIMING WORD
 localparam integer GCTP_TW_W = 16;
 localparam integer GCTP_TW_L1A = 0;
@@ -120,7 +126,7 @@ localparam integer GCTP_HOST_BGRP = 1;
 localparam integer GCTP_HOST_VETO = 2;
 localparam integer GCTP_HOST_PRESCALE = 3;
 localparam integer GCTP_HOST_HOT = 4;
-localparam integer GCTP_AXI_ADDR_W = 24;
+localparam integer GCTP_AXI_ADDR_W = 25;
 localparam integer GCTP_AXI_DATA_W = 64;
 localparam integer GCTP_AXI_ID_W = 4;
 localparam integer GCTP_AXIS_W = 128;
