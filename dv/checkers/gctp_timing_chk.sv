@@ -42,6 +42,7 @@ module gctp_timing_chk #(
   reg [11:0] xing_bcid_q;
   reg [11:0] xing_next_q;
   reg [11:0] xing_next2_q;
+  reg [31:0] orbit_q;
   reg blk_first_q;
   reg blk_decided_q;
   reg [6:0] blk_swap_q;
@@ -89,6 +90,7 @@ module gctp_timing_chk #(
     xing_bcid_q    <= xing_bcid;
     xing_next_q    <= xing_bcid_next;
     xing_next2_q   <= xing_bcid_next2;
+    orbit_q        <= orbit_number;
     blk_first_q    <= blk_first;
     blk_decided_q  <= blk_decided;
     blk_swap_q     <= blk_swap;
@@ -156,6 +158,13 @@ module gctp_timing_chk #(
   a_prediction_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(past && phase > 4'd1) || (xing_bcid_next == xing_next_q && xing_bcid_next2 == xing_next2_q));
+
+  // ORBIT NUMBER
+  // It steps by one into crossing 0, at phase 0 after a wrap and at phase 1 after a re-lock.
+  a_orbit_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !past || orbit_number == orbit_q ||
+      (orbit_number == orbit_q + 32'd1 && xing_valid && xing_bcid == 12'd0 && phase <= 4'd1));
 
   // BLOCK SEQUENCER
   a_first_at_zero :

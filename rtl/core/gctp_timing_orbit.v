@@ -122,6 +122,7 @@ module gctp_timing_orbit #(
   reg busy_reg;
   reg hold_reg;
   reg [31:0] orbit_reg;
+  reg [31:0] orbit_plus_reg;  // orbit_reg + 1 from the cycle after each change
 
   wire pulse = tick && orbit_pulse;
   wire lock_now = pulse && !xing_locked_reg;
@@ -161,7 +162,12 @@ module gctp_timing_orbit #(
       busy_reg            <= 1'b0;
       hold_reg            <= 1'b0;
       orbit_reg           <= 32'd0;
+      orbit_plus_reg      <= 32'd1;
     end else begin
+      // The orbit number steps at most once a crossing, so its increment is registered a cycle
+      // ahead and kept off the step's enable, which only selects it.
+      orbit_plus_reg <= orbit_reg + 32'd1;
+
       // next crossing
       if (last) begin
         xing_reg <= xing_advance;
@@ -172,7 +178,7 @@ module gctp_timing_orbit #(
         candidate_match_reg <= (candidate_count_reg != 4'd0) && (xing_advance == candidate_reg);
         hold_reg <= xing_locked_reg && in_hold_window(xing_advance);
         if (wrap) begin
-          orbit_reg <= orbit_reg + 32'd1;
+          orbit_reg <= orbit_plus_reg;
         end
       end
 
@@ -190,7 +196,7 @@ module gctp_timing_orbit #(
           hold_reg       <= 1'b1;
         end
         if (relock_now) begin
-          orbit_reg <= orbit_reg + 32'd1;
+          orbit_reg <= orbit_plus_reg;
         end
 
         if (early_now || missing_now) begin
