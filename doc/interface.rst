@@ -376,6 +376,13 @@ of a new menu. A read returns the value held in the cycle before ``RVALID`` firs
 block's mask stays with its counter set: the mask of the closed block is read through the monitoring
 port with the closed set, and the block record says whether any item of the block was raised.
 
+*Answer time.* A ``HOT_FLAG`` or ``HOT_MASK`` access is answered within a bound, counted from the
+cycle in which the control port takes it in (the read address handshake, or the later of the
+address and data handshakes of a write) while no other access is open. ``RVALID`` of a read rises 6
+cycles later, or 7 when it would otherwise rise in phase 1, so a read never returns the value of a
+phase 0. ``BVALID`` of a write rises 6 cycles later, or up to 8 when it would otherwise rise in the
+decision cycle or the cycle after it.
+
 *Reset.* A core reset clears the counts, candidates, flags and both masks, every window, both copies
 of ``HOT_CTRL`` and the whole ``HOT_THRESH`` table. Windows restart at the next crossing lock.
 

@@ -646,7 +646,9 @@ its raised TAPs show as L1As in the timing words.
      - layout
      - an early pulse, a missing pulse and a re-lock that moves the pulse by 200 crossings, each
        inside a window and inside the orbit that follows the window before it, with the flag
-       cleared after each commit so that every dropped window shows
+       cleared after each commit so that every dropped window shows. Then a re-lock moves the
+       pulse by one crossing, so the orbit after a window holds one event: the window commits,
+       its flag (cleared before) reads 1 and the next block is raised
      - 2 windows with candidates dropped by each of early, missing and re-lock, 4 commits
    * - ``hot_commit_clear``
      - layout
@@ -685,9 +687,14 @@ orbit, 1,024 items on an 80-crossing orbit, and 16 items on a 64-crossing orbit 
 1,024 orbits (65,536 events) for the saturation and a threshold of 65,535. Its goals: trips in all
 eight slots on a window's last event, a drop by each of early, missing and re-lock errors in the
 window and in the orbit after it, a menu clear with flags set and with a commit due, a clear in the
-commit cycle, commits with the rule disabled, a re-lock that ends the orbit after a window, the
-orbit number's wrap from 2^32 - 1 to 0, and two core resets each with an access in the first cycle
-after it. The ``prescaler`` unit test applies random masks and shifts against its model, with
+commit cycle, commits with the rule disabled, a re-lock that ends the orbit after a window, a commit
+of a window whose following orbit a re-lock at crossing 1 cut to one event (with the flags cleared
+before it and the next decision's mask checked), the orbit number's wrap from 2^32 - 1 to 0, and two
+core resets each with an access in the first cycle after it. Every ``HOT_FLAG`` and ``HOT_MASK``
+access is timed against the answer time of the specification, less the four cycles that the
+register block adds: ``host_ack`` at most 3 cycles after ``host_valid`` rises for a read and 4 for a
+write, a late answer being an error in the cycle it is due, and each bound is reached at least
+once. The ``prescaler`` unit test applies random masks and shifts against its model, with
 Q = 0, Q < 256, saturation at a shift of 15 (cut 1) and an accumulator restart by a mask change
 alone. ``prescale_accuracy`` (``make prescale-accuracy``) measures two segments with every item
 raised, at shifts 1 and 3.
@@ -867,6 +874,19 @@ counts every cover property over all runs of the list, and it gives every count.
    * - ``gctp_hot_items_chk``
      - ``c_commit_meets_clear``
      - a commit and a write of 1 to clear meet on one flag in one cycle
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_commit_at_transfer``
+     - a window whose following orbit holds one event commits a new flag in the cycle in which its
+       candidates move to the waiting register
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_read_answer_at_bound``
+     - a ``HOT_FLAG`` or ``HOT_MASK`` read is answered at its bound, 3 cycles after ``host_valid``
+     - ``hot_items``
+   * - ``gctp_hot_items_chk``
+     - ``c_write_answer_at_bound``
+     - a ``HOT_FLAG`` write is answered at its bound, 4 cycles after ``host_valid``
      - ``hot_items``
 
 A goal that is not reached fails the target unless the table below lists it, as

@@ -41,6 +41,8 @@ module gctp_hot_items_chk #(
   localparam [11:0] XING_DECISION = ORBIT[11:0] - 12'd3;
   localparam [7:0] REGION_THRESH = 8'h37;
   localparam integer SWITCH_BACK = 11;  // phase 9 of crossing c0 seen from phase 0 of c0 + 2
+  localparam [2:0] READ_ANSWER_MAX = 3'd3;  // host_valid to host_ack, HOT_FLAG and HOT_MASK
+  localparam [2:0] WRITE_ANSWER_MAX = 3'd4;
 
   // Cycles since the end of the last reset, saturating, so no rule looks back into reset. The
   // initial value waits for the first reset.
@@ -118,6 +120,25 @@ module gctp_hot_items_chk #(
 
   a_error_data :
   assert property (@(posedge clk) disable iff (!live) host_ack && host_err |-> host_rdata == 32'd0);
+
+  // An access outside the threshold table is answered two cycles after host_valid rises, a read
+  // one cycle later when it would be answered in phase 0, and a HOT_FLAG write up to two cycles
+  // later when it would land next to the decision.
+  reg [2:0] wait_reg;  // cycles of host_valid before this one
+  wire register_access = host_valid && host_addr[17:10] != REGION_THRESH;
+  wire [2:0] answer_max = host_write ? WRITE_ANSWER_MAX : READ_ANSWER_MAX;
+
+  always @(posedge clk) begin
+    if (!rst_n || !host_valid || host_ack) begin
+      wait_reg <= 3'd0;
+    end else if (wait_reg != 3'd7) begin
+      wait_reg <= wait_reg + 3'd1;
+    end
+  end
+
+  a_register_answer_bound :
+  assert property (@(posedge clk) disable iff (!live)
+                   register_access && wait_reg >= answer_max |-> host_ack);
 
   // A flag or mask read is never answered in phase 0, where hardware changes them. Before the
   // phase lock nothing changes them.
@@ -256,6 +277,19 @@ module gctp_hot_items_chk #(
 
   c_menu_clear_flags :
   cover property (@(posedge clk) disable iff (!live) apply_menu && flags_reg != '0);
+
+  // A window whose following orbit is one event long commits in the cycle of its transfer.
+  c_commit_at_transfer :
+  cover property (@(posedge clk) disable iff (!live)
+                  apply_commit && apply_transfer && (candidate_flat & ~flags_reg) != '0);
+
+  c_read_answer_at_bound :
+  cover property (@(posedge clk) disable iff (!live)
+                  register_access && !host_write && host_ack && wait_reg == READ_ANSWER_MAX);
+
+  c_write_answer_at_bound :
+  cover property (@(posedge clk) disable iff (!live)
+                  register_access && host_write && host_ack && wait_reg == WRITE_ANSWER_MAX);
 
   c_commit_meets_clear :
   cover property (@(posedge clk) disable iff (!live)

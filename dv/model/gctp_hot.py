@@ -165,6 +165,9 @@ class HotRule:
                 continue
             window["commit"] = commit
             window["candidates"] = candidates
+            if c == last + 2 and candidates.any():
+                # the orbit that follows the window holds a single event
+                self._bump("hot_commits_one_event_orbit")
             commits.append((commit, to_int(candidates)))
         self.commits = commits
         self._flags(commits)

@@ -237,6 +237,24 @@ task automatic scenario_hot_orbit_errors();
   for (int n = 0; n < 4; n++) hot_flag_orbit(n == 0 || n == 3);
   hot_reads();
   wait_orbits(1);
+
+  // The pulse moves by one crossing just after the orbit that follows window W has begun, so
+  // that orbit holds one event and W commits in the cycle of its transfer. The flag is cleared in
+  // W and the window before W has no candidate, so only W's commit sets it again, and the next
+  // block is raised by it.
+  wait_crossing(100);
+  hot_thresholds('{HotNoisy}, '{0});
+  wait_crossing(100);
+  hot_thresholds('{HotNoisy}, '{40});
+  hot_clear_flags(32'hFFFF_FFFF);
+  wait_crossing(0, 5);
+  u_beam.pulse_at = (u_beam.pulse_at + 1) % ORBIT;
+  wait_crossing(100);
+  hot_flag_reads();
+  hot_close();
+  wait_crossing(20);
+  hot_reads();
+  wait_orbits(1);
 endtask
 `GCTP_HOT_SCENARIO(hot_orbit_errors)
 

@@ -27,6 +27,9 @@ module hot_env #(
   localparam bit [17:0] WORD_FLAG = 18'h00360;
   localparam bit [17:0] WORD_MASK = 18'h00380;
   localparam bit [17:0] WORD_THRESH = 18'h0DC00;
+  // Cycles from the first cycle of host_valid to host_ack, HOT_FLAG and HOT_MASK accesses
+  localparam int READ_ANSWER_MAX = 3;
+  localparam int WRITE_ANSWER_MAX = 4;
 
   // DUT
   logic rst_n;
@@ -177,6 +180,7 @@ module hot_env #(
     bit err;
     bit [2:0] window_cause;
     bit [2:0] f_cause;
+    int judged_at;  // first event of the orbit after the window
   } pending_t;
   bit m_pend_f;  // a judged window waits for the end of its following orbit
   pending_t m_pend;
@@ -208,6 +212,9 @@ module hot_env #(
   int cover_pulses = 0;
   int cover_drop[2][3];  // by an error of the window or of the orbit after it; early, missing, re-lock
   int cover_relock_after_f = 0;
+  int cover_commit_at_transfer = 0;  // the orbit after the window is one event long
+  int cover_read_at_bound = 0;
+  int cover_write_at_bound = 0;
   int cover_menu_with_flags = 0;
   int cover_menu_commit_dropped = 0;
   int cover_w1c_meets_commit = 0;
@@ -285,6 +292,7 @@ module hot_env #(
         cover_commits++;
         // a re-lock that ends F is an error of the orbit after F
         if (e.renumbered && n != lock_xc) cover_relock_after_f++;
+        if (n == m_pend.judged_at + 1 && m_pend.cand != 0) cover_commit_at_transfer++;
       end else begin
         for (int k = 0; k < 3; k++) begin
           if (m_pend.window_cause[k]) cover_drop[0][k]++;
@@ -301,6 +309,7 @@ module hot_env #(
         m_pend.err = m_win_err;
         m_pend.window_cause = drop_cause;
         m_pend.f_cause = 0;
+        m_pend.judged_at = n;
         m_pend_f = 1;
       end
       m_win_open = 1;
@@ -344,6 +353,7 @@ module hot_env #(
   bit op_busy = 0;
   op_t op;
   int op_start;
+  bit op_late;
   int flag_latency = -1;  // shortest cycles from host_valid to host_ack, HOT_FLAG writes
   int read_latency = -1;  // and HOT_FLAG or HOT_MASK reads
   int host_checks = 0;
@@ -437,15 +447,17 @@ module hot_env #(
         errors++;
       end else begin
         if (!is_table(op.addr)) begin
-          // HOT_FLAG and HOT_MASK are answered after a fixed latency, at most two cycles later
-          // near phase 0 and the decision.
+          // HOT_FLAG and HOT_MASK are answered within a bound, one cycle later in phase 0 and
+          // two cycles later next to the decision.
           int latency = cyc - op_start;
           if (op.write && (flag_latency < 0 || latency < flag_latency)) flag_latency = latency;
           if (!op.write && (read_latency < 0 || latency < read_latency)) read_latency = latency;
-          if (latency > (op.write ? flag_latency : read_latency) + 2) begin
+          if (latency > (op.write ? WRITE_ANSWER_MAX : READ_ANSWER_MAX)) begin
             $error("%s: register access acked after %0d cycles", NAME, latency);
             errors++;
           end
+          if (!op.write && latency == READ_ANSWER_MAX) cover_read_at_bound++;
+          if (op.write && latency == WRITE_ANSWER_MAX) cover_write_at_bound++;
           // BVALID of a HOT_FLAG write never rises in the decision cycle or the cycle after it
           if (op.write && op.addr < WORD_MASK && xing_locked &&
               (phase_q == 9 && bcid == ORBIT - 4 || phase_q == 0 && bcid == ORBIT - 3)) begin
@@ -460,6 +472,13 @@ module hot_env #(
         end
         finish_op(host_err, host_rdata);
         op_busy = 0;
+      end
+    end else if (op_busy && !op_late && !is_table(op.addr)) begin
+      if (cyc - op_start >= (op.write ? WRITE_ANSWER_MAX : READ_ANSWER_MAX)) begin
+        $error("%s: register %s at word %h not answered %0d cycles after it started", NAME,
+               op.write ? "write" : "read", op.addr, cyc - op_start);
+        errors++;
+        op_late = 1;
       end
     end
   endfunction
@@ -689,6 +708,7 @@ module hot_env #(
     end
     op = ops.pop_front();
     op_busy = 1;
+    op_late = 0;
     op_start = cyc;
     host_valid <= 1;
     host_write <= op.write;
@@ -962,6 +982,22 @@ module hot_env #(
       end
     end
 
+    // A re-lock at crossing 1 of the orbit after a window leaves that orbit one event long, so
+    // the window commits in the cycle of its transfer. The flags are cleared before, and the next
+    // decision takes the committed flags.
+    for (int n = 0; n < 2; n++) begin
+      write_thresholds_random(2);
+      do wait_crossing(2); while (!window_last_orbit());
+      for (int w = 0; w < WORDS; w++) host(1, WORD_FLAG + 18'(w), 32'hFFFF_FFFF);
+      host_idle();
+      relock_bcid = 1;
+      wait (relock_bcid < 0);
+      wait_crossing(3);
+      read_all();
+      boundary(7'(1 << GRP_REGS));
+      read_all();
+    end
+
     // windows of two and four orbits, then a menu boundary with a commit due in c0 + 2
     set_ctrl(1, rnd(16), 1 + rnd(2));
     boundary(7'(1 << GRP_PRESCALE));
@@ -1068,10 +1104,13 @@ module hot_env #(
         NAME, boundaries, m_windows_judged, cover_commits, cover_pulses, host_checks,
         thresh_writes, cover_flag_reads, cover_mask_checks, cover_resets);
     $display(
-        "%s: drops by the window early %0d missing %0d re-lock %0d, by the orbit after it early %0d missing %0d re-lock %0d, menu clears with flags %0d, commits dropped by a menu %0d, clears meeting a commit %0d, commits with the rule disabled %0d, commits of a window whose next orbit a re-lock ended %0d, orbit wraps %0d",
+        "%s: drops by the window early %0d missing %0d re-lock %0d, by the orbit after it early %0d missing %0d re-lock %0d, menu clears with flags %0d, commits dropped by a menu %0d, clears meeting a commit %0d, commits with the rule disabled %0d, commits of a window whose next orbit a re-lock ended %0d, commits at the transfer %0d, orbit wraps %0d",
         NAME, cover_drop[0][0], cover_drop[0][1], cover_drop[0][2], cover_drop[1][0],
         cover_drop[1][1], cover_drop[1][2], cover_menu_with_flags, cover_menu_commit_dropped,
-        cover_w1c_meets_commit, cover_disabled_commits, cover_relock_after_f, cover_wrap);
+        cover_w1c_meets_commit, cover_disabled_commits, cover_relock_after_f,
+        cover_commit_at_transfer, cover_wrap);
+    $display("%s: accesses answered at the bound, reads %0d (%0d cycles), writes %0d (%0d cycles)",
+             NAME, cover_read_at_bound, READ_ANSWER_MAX, cover_write_at_bound, WRITE_ANSWER_MAX);
     $display("%s: trips by slot %p, saturated counts %0d, trips at threshold 65,535 %0d", NAME,
              cover_trip_slot, cover_saturated, cover_top_threshold);
     if (SATURATION) begin
@@ -1085,8 +1124,8 @@ module hot_env #(
           cover_drop[1][1] == 0 || cover_drop[1][2] == 0 || cover_menu_with_flags == 0 ||
           cover_menu_commit_dropped == 0 || cover_w1c_meets_commit == 0 ||
           cover_disabled_commits == 0 || cover_wrap == 0 || cover_mask_checks == 0 ||
-          cover_relock_after_f == 0 ||
-          cover_resets < 2) begin
+          cover_relock_after_f == 0 || cover_commit_at_transfer == 0 ||
+          cover_read_at_bound == 0 || cover_write_at_bound == 0 || cover_resets < 2) begin
         $error("%s: a cover goal was missed", NAME);
         errors++;
       end
