@@ -510,8 +510,9 @@ L = ITEMS/8 lanes per slot, a word holds the bins of W = min(4, L) lanes of one 
 in bits 32j+31:32j, so a slot has G = L/W words. Bank (g, p) of a set holds word g of the
 slots of parity p, at address 4b + (s div 2) for slot s and crossing number b, so it is 4 x ORBIT
 words of 32W bits. A set has 2G banks: 64 at full size in the central build, 16 in the stand-alone
-build, 4 in the layout builds and 2 in the formal build, where a word holds two bins. ITEMS must be a
-multiple of 16, so that items 2c and 2c+1 always share a word.
+build, 4 in the layout builds and 2 in the formal build, where a word holds two bins. L must be a power
+of two (ITEMS = 16, 32, ..., 1,024), so that a slot and lane are fields of an item index and items 2c and
+2c+1 always share a word.
 
 .. list-table::
    :header-rows: 1
@@ -590,15 +591,18 @@ Monitoring port
 
 ``gctp_mon_axi`` is the AXI4 slave. It decodes each beat, asks the counter engine for a group and the
 histogrammer for a bin, and serves the beats of a burst from the group or bin it holds, so sequential
-beats cost one request per four counters or per bin. It keeps the block-record queue, fed by
-``ev_block_closed`` with the ``st_lb_closed_*`` values, and drives ``st_mon_status``.
+beats cost one request per four counters or per bin. Per-bunch TAV beats are read ahead, one request
+per beat (``gctp_mon_axi_tav``, below). It keeps the block-record queue, fed by ``ev_block_closed``
+with the ``st_lb_closed_*`` values, and drives ``st_mon_status``.
 
-The port keeps two counter groups and two bins, prefetches the next while it serves, and forms one
-beat per cycle into a two-entry response queue. A burst that starts in a histogram view takes three
-set-up cycles to find its bin and column (a multiply by a constant, no divider). The closed set is
-held unready from ``ev_block_closed`` until the counter engine has changed over, because the record
-of the closing block is queued three crossings before the change-over. Sequential closed-set reads
-run at 1.25 cycles per counter beat and 1.02 cycles per histogram beat.
+The port keeps two counter groups and two bins (``gctp_mon_axi_bins``, which also forms the beats of
+both histogram views), prefetches the next while it serves, and forms one beat per cycle into a
+two-entry response queue. A burst that starts in a histogram view takes three set-up cycles to find
+its bin and column (a multiply by a constant, no divider). The closed set is held unready from
+``ev_block_closed`` until the counter engine has changed over, because the record of the closing
+block is queued three crossings before the change-over, and while ``tav_closed_ready`` is 0.
+Sequential closed-set reads run at 1.25 cycles per counter beat, 1.02 cycles per histogram beat and
+1.03 cycles per per-bunch TAV beat.
 
 Held open-set groups are dropped in the cycle the counter engine changes over, seen as the fall of
 ``cnt_closed_ready`` while a boundary is pending, and no open-set group is prefetched from
@@ -616,6 +620,47 @@ counter engine changes over after that, and the closed set then stays unready un
 ends, which takes longer than two crossings in every build. So a mask beat answered OKAY always
 belongs to the same block as the counter set. The record queue takes ``st_lb_closed_raised``
 with the other ``st_lb_closed_*`` values and returns it in bit 32 of the beat at 0x020008.
+
+The per-bunch TAV reader runs ahead of the beat walker. From the cycle after the address handshake
+it steps through the beat addresses of the burst, one per cycle, and takes an entry of a six-entry
+answer buffer for each mapped beat of the region (b below ORBIT, c below ITEMS/2). If the closed
+set is ready in that cycle the entry waits for a request. Otherwise it is marked as an error and no
+request is sent. The cycle an entry is taken is therefore the cycle the beat is fetched. Beats
+outside the region take no entry and are formed by the walker as before, and the reader waits at a
+mapped beat while all six entries are taken. The walker forms a TAV beat when the oldest entry holds
+its answer. Both step through the same addresses in order, so the entries need no tags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - the reader takes the entry and samples the closed-set condition
+   * - t+1
+     - ``tav_rd_valid``, ``tav_rd_pair`` and ``tav_rd_bin`` leave from registers, because the unit
+       addresses its banks in the request cycle; the entry number enters a three-stage delay line
+   * - t+4
+     - ``tav_rd_ack`` and ``tav_rd_data`` arrive with the entry number and are written into the entry
+   * - t+5
+     - the walker forms the beat into the response queue (zero data for an error entry)
+   * - t+6
+     - the beat is on the R channel
+
+An entry is busy from t to t+5, so six entries let the reader take one beat every cycle while
+``rready`` is high. With five the rate measured 1.08 cycles per beat. In simulation (64 items,
+256-crossing orbit) the first beat of a burst is on the R channel 7 cycles after the address
+handshake, and the others follow one per cycle. Back-to-back bursts of 256 beats along one item pair
+take 263 cycles each from address handshake to last beat, 1.027 cycles per beat, because the next
+address is accepted only after the last beat. A burst that runs past crossing ORBIT-1 into unmapped
+space keeps that rate.
+
+The closed-set condition falls with ``ev_block_closed`` in phase 0 of crossing c0, and the unit
+changes over in phase 0 of crossing c0 + 3, 30 cycles later. The last request leaves in the cycle
+after the fall and is answered 3 cycles after that, so no request is in flight at the change-over,
+and a beat whose entry was taken before the fall returns the block that closed at the previous
+boundary. The bound checker asserts that no request is out while ``tav_closed_ready`` is 0, which
+the unit holds in the cycle after each change-over.
 
 Calibration arbiter
 -------------------

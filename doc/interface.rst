@@ -57,7 +57,7 @@ Two builds share one core.
      - 3,564
      - 12
 
-ITEMS and TERMS are multiples of 8. With L = ITEMS/8 item lanes and M = TERMS/8 term lanes, item i
+ITEMS and TERMS are multiples of 8, and ITEMS/8 is a power of two for the per-bunch TAV counts. With L = ITEMS/8 item lanes and M = TERMS/8 term lanes, item i
 is formed in slot i div L and lane i mod L, and term t in slot t div M and lane t mod M.
 
 Clocks and resets
@@ -1276,13 +1276,15 @@ Monitoring port
   queue empty.
 
 - Sequential beats of the per-bunch TAV region are served at about one beat per cycle while
-  ``rready`` is high, also across the end of one item pair's crossings into the next pair.
+  ``rready`` is high, unmapped beats of a burst included.
 - *Reads at the change-over.* ``MON_STATUS.closed_ready`` clears in the cycle the boundary queues the
   closing block's record, before any closed set changes. A closed-set beat fetched before that cycle
   returns the block that closed at the previous boundary, and one fetched from that cycle until
   ``closed_ready`` is set again returns SLVERR with data zero. Once ``closed_ready`` is set, every
-  closed-set beat returns the block that has just closed. So within one burst the beats that return
-  OKAY all belong to one block.
+  closed-set beat returns the block that has just closed. A burst that the master stalls across a
+  change-over can therefore return beats of two blocks. Software that
+  reads a set in several bursts holds the boundary with the release handshake, so no change-over
+  falls inside its reads.
 
 ``MON_STATUS``: [0] closed_ready, [5:1] block records queued, [6] record_lost.
 

@@ -4,6 +4,8 @@ rtl/common/gctp_sync.v
 rtl/core/gctp_aligner.v
 rtl/core/gctp_aligner_port.v
 rtl/core/gctp_bunch_group.v
+rtl/core/gctp_bunch_tav.v
+rtl/core/gctp_bunch_tav_group.v
 rtl/core/gctp_cal_arbiter.v
 rtl/core/gctp_core.v
 rtl/core/gctp_counters.v
@@ -18,7 +20,9 @@ rtl/core/gctp_matrix_item_lane.v
 rtl/core/gctp_matrix_table.v
 rtl/core/gctp_matrix_term_lane.v
 rtl/core/gctp_mon_axi.v
+rtl/core/gctp_mon_axi_bins.v
 rtl/core/gctp_mon_axi_records.v
+rtl/core/gctp_mon_axi_tav.v
 rtl/core/gctp_monitor.v
 rtl/core/gctp_monitor_busy.v
 rtl/core/gctp_monitor_freq.v

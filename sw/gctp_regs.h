@@ -321,6 +321,16 @@
 #define GCTP_MON_STATUS_RECORDS_MASK 0x0000003Eu
 #define GCTP_MON_STATUS_RECORD_LOST_MASK 0x00000040u
 
+/* MONITORING PORT */
+/* Byte addresses are 25 bits. Items 2c and 2c+1 of the closed per-bunch TAV set at crossing b are
+   the beat at GCTP_MON_TAV_N(c, b). */
+#define GCTP_MON_ADDR_W 25
+#define GCTP_MON_TAV_BASE 0x1000000u
+#define GCTP_MON_TAV_PAIR_STRIDE 0x0008000u
+#define GCTP_MON_TAV_XING_STRIDE 0x0000008u
+#define GCTP_MON_TAV_N(c, b) \
+  (GCTP_MON_TAV_BASE + GCTP_MON_TAV_PAIR_STRIDE * (c) + GCTP_MON_TAV_XING_STRIDE * (b))
+
 /* STAND-ALONE BUILD */
 #define GCTP_REG_SA_CTRL 0x00C00u
 #define GCTP_REG_SA_UPSTREAM 0x00C04u

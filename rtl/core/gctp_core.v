@@ -52,7 +52,7 @@ module gctp_core #(
 
     // MONITORING
     input wire [3:0] s_axi_awid,
-    input wire [23:0] s_axi_awaddr,
+    input wire [24:0] s_axi_awaddr,
     input wire [7:0] s_axi_awlen,
     input wire [2:0] s_axi_awsize,
     input wire [1:0] s_axi_awburst,
@@ -68,7 +68,7 @@ module gctp_core #(
     output wire s_axi_bvalid,
     input wire s_axi_bready,
     input wire [3:0] s_axi_arid,
-    input wire [23:0] s_axi_araddr,
+    input wire [24:0] s_axi_araddr,
     input wire [7:0] s_axi_arlen,
     input wire [2:0] s_axi_arsize,
     input wire [1:0] s_axi_arburst,
@@ -98,6 +98,7 @@ module gctp_core #(
   `include "gctp_defs.vh"
 
   localparam integer LANES = ITEMS / 8;
+  localparam integer PAIR_W = $clog2(ITEMS / 2);
 
   // SCHEDULE
   wire [3:0] phase;
@@ -267,6 +268,12 @@ module gctp_core #(
   wire hist_rd_ack;
   wire [48*32-1:0] hist_rd_data;
   wire hist_closed_ready;
+  wire tav_rd_valid;
+  wire [PAIR_W-1:0] tav_rd_pair;
+  wire [11:0] tav_rd_bin;
+  wire tav_rd_ack;
+  wire [63:0] tav_rd_data;
+  wire tav_closed_ready;
   wire [31:0] st_mon_status;
   wire [31:0] st_ro_status;
   wire ev_readout_overflow;
@@ -890,6 +897,30 @@ module gctp_core #(
       .hist_closed_ready(hist_closed_ready)
   );
 
+  // PER-BUNCH TAV COUNTS
+  gctp_bunch_tav #(
+      .ITEMS(ITEMS),
+      .ORBIT(ORBIT)
+  ) u_bunch_tav (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .phase_locked(phase_locked),
+      .xing_bcid(xing_bcid),
+      .blk_parity(blk_parity),
+      .dec_valid(dec_valid),
+      .dec_blk_first(dec_blk_first),
+      .tav_valid(tav_valid),
+      .tav_slot(tav_slot),
+      .tav_bits(tav_bits),
+      .tav_rd_valid(tav_rd_valid),
+      .tav_rd_pair(tav_rd_pair),
+      .tav_rd_bin(tav_rd_bin),
+      .tav_rd_ack(tav_rd_ack),
+      .tav_rd_data(tav_rd_data),
+      .tav_closed_ready(tav_closed_ready)
+  );
+
   // MONITORS
   gctp_monitor #(
       .TW_PORTS(TW_PORTS)
@@ -912,8 +943,9 @@ module gctp_core #(
 
   // MONITORING PORT
   gctp_mon_axi #(
-      .ITEMS(ITEMS),
-      .ORBIT(ORBIT)
+      .ITEMS (ITEMS),
+      .ORBIT (ORBIT),
+      .PAIR_W(PAIR_W)
   ) u_mon_axi (
       .clk(clk),
       .rst_n(rst_n),
@@ -957,6 +989,12 @@ module gctp_core #(
       .hist_rd_ack(hist_rd_ack),
       .hist_rd_data(hist_rd_data),
       .hist_closed_ready(hist_closed_ready),
+      .tav_rd_valid(tav_rd_valid),
+      .tav_rd_pair(tav_rd_pair),
+      .tav_rd_bin(tav_rd_bin),
+      .tav_rd_ack(tav_rd_ack),
+      .tav_rd_data(tav_rd_data),
+      .tav_closed_ready(tav_closed_ready),
       .ev_block_closed(ev_block_closed),
       .st_lb_closed_number(st_lb_closed_number),
       .st_lb_closed_first_orbit(st_lb_closed_first_orbit),

@@ -1,7 +1,8 @@
-// AXI4 monitoring port for the counter sets, the closed histogram set and the block records.
+// AXI4 monitoring port for the counter sets, the closed histogram and TAV sets and the records.
 module gctp_mon_axi #(
-    parameter integer ITEMS = 1024,
-    parameter integer ORBIT = 3564
+    parameter integer ITEMS  = 1024,
+    parameter integer ORBIT  = 3564,
+    parameter integer PAIR_W = $clog2(ITEMS / 2)
 ) (
     input wire clk,
     input wire rst_n,
@@ -9,7 +10,7 @@ module gctp_mon_axi #(
     // WRITE CHANNELS, REFUSED
     input wire [3:0] s_axi_awid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [23:0] s_axi_awaddr,
+    input wire [24:0] s_axi_awaddr,
     input wire [7:0] s_axi_awlen,
     input wire [2:0] s_axi_awsize,
     input wire [1:0] s_axi_awburst,
@@ -31,7 +32,7 @@ module gctp_mon_axi #(
     // READ CHANNELS
     input wire [3:0] s_axi_arid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [23:0] s_axi_araddr,  // bits 2:0 ignored
+    input wire [24:0] s_axi_araddr,  // bits 2:0 ignored
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [7:0] s_axi_arlen,
     input wire [2:0] s_axi_arsize,
@@ -60,6 +61,14 @@ module gctp_mon_axi #(
     input wire [48*32-1:0] hist_rd_data,
     input wire hist_closed_ready,
 
+    // PER-BUNCH TAV UNIT
+    output wire tav_rd_valid,
+    output wire [PAIR_W-1:0] tav_rd_pair,
+    output wire [11:0] tav_rd_bin,
+    input wire tav_rd_ack,
+    input wire [63:0] tav_rd_data,
+    input wire tav_closed_ready,
+
     // BLOCK RECORDS AND STATUS
     input wire ev_block_closed,
     input wire [31:0] st_lb_closed_number,
@@ -77,30 +86,27 @@ module gctp_mon_axi #(
   localparam [2:0] SIZE_8 = 3'd3;
   localparam [1:0] BURST_INCR = 2'b01;
 
-  // ADDRESS MAP (word addresses, byte address bits 23:3)
-  localparam integer WORD_W = 21;
+  // ADDRESS MAP (word addresses, byte address bits 24:3)
+  localparam integer WORD_W = 22;
   localparam [12:0] COUNTERS = 13'd3568;
   localparam [9:0] GROUP_LAST = 10'd891;
-  localparam [WORD_W-1:0] RECORD_BEAT0 = 21'h04000;
-  localparam [WORD_W-1:0] RECORD_BEAT1 = 21'h04001;
-  localparam [WORD_W-5:0] MASK_BASE = 17'h00600;  // 16 beats from 0x030000
+  localparam [WORD_W-1:0] RECORD_BEAT0 = 22'h004000;
+  localparam [WORD_W-1:0] RECORD_BEAT1 = 22'h004001;
+  localparam [WORD_W-5:0] MASK_BASE = 18'h00600;  // 16 beats from 0x030000
   localparam integer MASK_BEATS = (ITEMS + 63) / 64;
   localparam integer MASK_W = 64 * MASK_BEATS;
-  localparam [WORD_W-1:0] HIST_BASE = 21'h20000;
-  localparam [WORD_W-1:0] PACKED_BASE = 21'h40000;
-  localparam [3:0] HIST_REGION = 4'd1;
-  localparam [3:0] PACKED_REGION = 4'd2;
+  localparam [WORD_W-1:0] HIST_BASE = 22'h020000;
+  localparam [WORD_W-1:0] PACKED_BASE = 22'h040000;
+  localparam [4:0] HIST_REGION = 5'd1;
+  localparam [4:0] PACKED_REGION = 5'd2;
   localparam [4:0] HIST_COLUMN_LAST = 5'd23;  // 24 beats of two channels per bin
   localparam [4:0] PACKED_COLUMN_LAST = 5'd11;  // 12 beats of four channels per bin
   localparam integer BIN_W = 14;
   localparam [BIN_W-1:0] BINS = ORBIT[BIN_W-1:0];
-  localparam [15:0] SATURATED = 16'hFFFF;
 
   // A third of a start offset below 32,768 is (x * 21,846) >> 16, taken in two set-up cycles as
   // y = 85x and then (257y + x) >> 16.
   localparam integer THIRD_SHIFT = 16;
-
-  localparam integer HIST_DATA_W = 48 * 32;
 
   // WRITE CHANNELS
   reg aw_busy_reg;
@@ -155,8 +161,8 @@ module gctp_mon_axi #(
     end
   end
 
-  wire closed_ready = cnt_closed_ready && hist_closed_ready && !changeover_pending_reg &&
-      !ev_block_closed;
+  wire closed_ready = cnt_closed_ready && hist_closed_ready && tav_closed_ready &&
+      !changeover_pending_reg && !ev_block_closed;
   wire record_valid;
   wire [31:0] record_number;
   wire [31:0] record_first_orbit;
@@ -238,7 +244,7 @@ module gctp_mon_axi #(
   wire last_taken;
 
   // start offset in the histogram views
-  wire [3:0] region = word_reg[20:17];
+  wire [4:0] region = word_reg[21:17];
   wire packed_region = region == PACKED_REGION;
   wire [16:0] offset = word_reg[16:0];
   wire [14:0] third_of = packed_region ? offset[16:2] : {1'b0, offset[16:3]};
@@ -257,7 +263,7 @@ module gctp_mon_axi #(
   wire region_base = (word_next == HIST_BASE) || (word_next == PACKED_BASE);
 
   // BEAT DECODE
-  wire counter_region = word_reg[20:14] == 7'd0;
+  wire counter_region = word_reg[21:14] == 8'd0;
   wire counter_open = word_reg[13];
   wire [12:0] counter_index = word_reg[12:0];
   wire counter_mapped = counter_index < COUNTERS;
@@ -269,7 +275,6 @@ module gctp_mon_axi #(
   wire mask_mapped = {28'd0, word_reg[3:0]} < MASK_BEATS;
   wire hist_view = (region == HIST_REGION) || packed_region;
   wire bin_mapped = bin_reg < BINS;
-  wire [11:0] bin = bin_reg[11:0];
 
   wire need_counter = !bad_reg && counter_region && counter_mapped &&
       (counter_open || closed_ready);
@@ -277,7 +282,10 @@ module gctp_mon_axi #(
   wire need_bin = !bad_reg && hist_view && bin_mapped && closed_ready;
   wire need_record = !bad_reg && (record_beat0 || record_beat1);
   wire need_mask = !bad_reg && mask_region && mask_mapped && closed_ready;
-  wire beat_error = !need_counter && !need_bin && !need_record && !need_mask;
+  wire need_tav;
+  wire tav_ready;
+  wire tav_error;
+  wire beat_error = need_tav ? tav_error : !need_counter && !need_bin && !need_record && !need_mask;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -297,7 +305,7 @@ module gctp_mon_axi #(
         burst_reg <= 1'b1;
         id_reg <= s_axi_arid;
         bad_reg <= (s_axi_arsize != SIZE_8) || (s_axi_arburst != BURST_INCR);
-        word_reg <= s_axi_araddr[23:3];
+        word_reg <= s_axi_araddr[24:3];
         left_reg <= s_axi_arlen;
         walk_reg <= 1'b1;
         empty_seen_reg <= 1'b0;
@@ -454,112 +462,55 @@ module gctp_mon_axi #(
   assign cnt_rd_group = cnt_req_group_reg;
 
   // HISTOGRAM BINS
-  reg [1:0] bin_valid_reg;
-  reg [23:0] bin_index_reg;
-  reg [2*HIST_DATA_W-1:0] bin_data_reg;
-  reg bin_used_reg;
-  reg hist_req_reg;
-  reg [11:0] hist_req_bin_reg;
-  reg hist_req_slot_reg;
-  reg hist_req_stale_reg;
+  wire bin_found;
+  wire [63:0] bin_beat;
 
-  wire [1:0] bin_hit;
-  wire [1:0] bin_next_hit;
-  wire [BIN_W-1:0] bin_after = bin_reg + 1'b1;
-  wire [11:0] bin_next = bin_after[11:0];
-  generate
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_bin_tag
-      assign bin_hit[slot] = bin_valid_reg[slot] && (bin_index_reg[12*slot+:12] == bin);
-      assign bin_next_hit[slot] = bin_valid_reg[slot] && (bin_index_reg[12*slot+:12] == bin_next);
-    end
-  endgenerate
+  gctp_mon_axi_bins #(
+      .ORBIT(ORBIT)
+  ) u_bins (
+      .clk(clk),
+      .rst_n(rst_n),
+      .closed_ready(closed_ready),
+      .wanted(walk_reg && setup_done && need_bin),
+      .bin_index(bin_reg),
+      .column(column_reg),
+      .packed_view(packed_region),
+      .beat_push(beat_push && need_bin),
+      .bin_found(bin_found),
+      .bin_beat(bin_beat),
+      .hist_rd_valid(hist_rd_valid),
+      .hist_rd_bin(hist_rd_bin),
+      .hist_rd_ack(hist_rd_ack),
+      .hist_rd_data(hist_rd_data)
+  );
 
-  wire bin_found = |bin_hit;
-  wire bin_slot = bin_hit[1];
-  wire bin_demand = walk_reg && setup_done && need_bin && !bin_found;
-  wire bin_prefetch = walk_reg && setup_done && need_bin && bin_found && (bin_after < BINS) &&
-      !(|bin_next_hit);
-  wire hist_issue = !hist_req_reg && (bin_demand || bin_prefetch);
-  wire [HIST_DATA_W-1:0] bin_data = bin_slot ? bin_data_reg[2*HIST_DATA_W-1:HIST_DATA_W] :
-      bin_data_reg[HIST_DATA_W-1:0];
+  // PER-BUNCH TAV BEATS
+  wire [63:0] tav_beat;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hist_req_reg <= 1'b0;
-      hist_req_bin_reg <= 12'd0;
-      hist_req_slot_reg <= 1'b0;
-      hist_req_stale_reg <= 1'b0;
-      bin_valid_reg <= 2'b00;
-      bin_index_reg <= 24'd0;
-      bin_used_reg <= 1'b0;
-    end else begin
-      if (hist_rd_ack) begin
-        hist_req_reg <= 1'b0;
-      end else if (hist_issue) begin
-        hist_req_reg <= 1'b1;
-        hist_req_bin_reg <= bin_demand ? bin : bin_next;
-        hist_req_slot_reg <= bin_demand ? !bin_used_reg : !bin_slot;
-        hist_req_stale_reg <= 1'b0;
-      end else if (!closed_ready) begin
-        hist_req_stale_reg <= 1'b1;
-      end
-
-      for (index = 0; index < 2; index = index + 1) begin
-        if (hist_rd_ack && hist_req_reg && (hist_req_slot_reg == index[0])) begin
-          bin_valid_reg[index] <= !hist_req_stale_reg && closed_ready;
-          bin_index_reg[12*index+:12] <= hist_req_bin_reg;
-        end else if (!closed_ready) begin
-          bin_valid_reg[index] <= 1'b0;
-        end
-      end
-
-      if (beat_push && need_bin) begin
-        bin_used_reg <= bin_slot;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hist_rd_ack && hist_req_reg) begin
-      if (hist_req_slot_reg) begin
-        bin_data_reg[2*HIST_DATA_W-1:HIST_DATA_W] <= hist_rd_data;
-      end else begin
-        bin_data_reg[HIST_DATA_W-1:0] <= hist_rd_data;
-      end
-    end
-  end
-
-  assign hist_rd_valid = hist_req_reg;
-  assign hist_rd_bin   = hist_req_bin_reg;
-
-  // BIN BEATS
-  wire [48*16-1:0] saturated;
-  genvar channel;
-  generate
-    for (channel = 0; channel < 48; channel = channel + 1) begin : g_saturate
-      wire [31:0] value = bin_data[32*channel+:32];
-      assign saturated[16*channel+:16] = (value[31:16] != 16'd0) ? SATURATED : value[15:0];
-    end
-  endgenerate
-
-  reg [63:0] hist_beat;
-  reg [63:0] packed_beat;
-  integer column;
-
-  always @(*) begin
-    hist_beat   = 64'd0;
-    packed_beat = 64'd0;
-    for (column = 0; column <= HIST_COLUMN_LAST; column = column + 1) begin
-      if (column_reg == column[4:0]) begin
-        hist_beat = bin_data[64*column+:64];
-      end
-    end
-    for (column = 0; column <= PACKED_COLUMN_LAST; column = column + 1) begin
-      if (column_reg == column[4:0]) begin
-        packed_beat = saturated[64*column+:64];
-      end
-    end
-  end
+  gctp_mon_axi_tav #(
+      .ITEMS (ITEMS),
+      .ORBIT (ORBIT),
+      .PAIR_W(PAIR_W)
+  ) u_tav (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ar_take),
+      .start_word(s_axi_araddr[24:3]),
+      .start_left(s_axi_arlen),
+      .burst_bad(bad_reg),
+      .closed_ready(closed_ready),
+      .beat_word(word_reg),
+      .beat_tav(need_tav),
+      .beat_ready(tav_ready),
+      .beat_error(tav_error),
+      .beat_data(tav_beat),
+      .beat_take(beat_push && need_tav),
+      .tav_rd_valid(tav_rd_valid),
+      .tav_rd_pair(tav_rd_pair),
+      .tav_rd_bin(tav_rd_bin),
+      .tav_rd_ack(tav_rd_ack),
+      .tav_rd_data(tav_rd_data)
+  );
 
   // RAISED MASK BEATS
   wire [MASK_W-1:0] mask_padded;
@@ -593,17 +544,19 @@ module gctp_mon_axi #(
     if (need_counter) begin
       beat_data = {16'd0, counter_value};
     end else if (need_bin) begin
-      beat_data = packed_region ? packed_beat : hist_beat;
+      beat_data = bin_beat;
     end else if (need_record && record_beat0) begin
       beat_data = record_valid ? {record_first_orbit, record_number} : 64'd0;
     end else if (need_record) begin
       beat_data = record_pop_ok ? {31'd0, record_raised, record_orbits} : {1'b1, 63'd0};
     end else if (need_mask) begin
       beat_data = mask_beat;
+    end else if (need_tav) begin
+      beat_data = tav_beat;
     end
   end
 
-  wire beat_ready = (hist_view && !setup_done) ? 1'b0 :
+  wire beat_ready = need_tav ? tav_ready : (hist_view && !setup_done) ? 1'b0 :
       beat_error || need_record || need_mask || (need_counter && group_found) ||
       (need_bin && bin_found);
   assign beat_push  = walk_reg && beat_ready && queue_space;

@@ -3,7 +3,9 @@
 rtl/common/gctp_ram_sp.v
 rtl/core/gctp_histogram_channel.v
 rtl/core/gctp_histogram.v
+rtl/core/gctp_mon_axi_bins.v
 rtl/core/gctp_mon_axi_records.v
+rtl/core/gctp_mon_axi_tav.v
 rtl/core/gctp_mon_axi.v
 dv/checkers/gctp_ram_sp_checker.sv
 dv/checkers/gctp_histogram_chk.sv
