@@ -52,7 +52,8 @@ pnr-%:
 # and a relaxed clock (FLOW-042) fail the step.
 PNR_UNITS_COMMON = gctp_regs gctp_timing gctp_aligner gctp_generators gctp_cal_arbiter gctp_matrix \
   gctp_bunch_group gctp_prescaler gctp_veto gctp_readout gctp_readout_queue gctp_readout_slots \
-  gctp_readout_reader gctp_counters gctp_histogram gctp_monitor gctp_mon_axi gctp_hot_items
+  gctp_readout_reader gctp_counters gctp_histogram gctp_bunch_tav gctp_monitor gctp_mon_axi \
+  gctp_hot_items
 PNR_UNITS_standalone = $(PNR_UNITS_COMMON) gctp_slave_if gctp_pattern_gen
 PNR_UNITS_central = $(PNR_UNITS_COMMON)
 
