@@ -649,7 +649,8 @@ its raised TAPs show as L1As in the timing words.
        cleared after each commit so that every dropped window shows. Then a re-lock moves the
        pulse by one crossing, so the orbit after a window holds one event: the window commits,
        its flag (cleared before) reads 1 and the next block is raised
-     - 2 windows with candidates dropped by each of early, missing and re-lock, 4 commits
+     - 2 windows with candidates dropped by each of early, missing and re-lock, 4 commits, a
+       commit of a window whose following orbit holds one event
    * - ``hot_commit_clear``
      - layout
      - items in every slot trip on the last event of their window (the empty group is the last 8

@@ -9,6 +9,7 @@ import numpy as np
 
 import gctp_hot
 import gctp_periphery
+import gctp_tav
 import regmap as rm
 
 PHASES = 10
@@ -57,6 +58,8 @@ MON_RECORD = 0x020000
 MON_MASK = 0x030000
 MON_HIST = 0x100000
 MON_PACKED = 0x200000
+MON_TAV = gctp_tav.MON_TAV
+MON_ADDR_MASK = gctp_tav.ADDR_MASK
 SLVERR = 2
 RECORD_EMPTY = 1 << 63
 FACTOR_EXACT = 1e-9  # both sides compute in double precision, in a different order
@@ -132,7 +135,10 @@ def parity64(v):
 
 def mon_decode(addr, orbit, items=rm.ITEMS):
     """Region of a monitoring-port beat address, or None where it is unmapped."""
-    a = addr & 0xFFFFF8
+    a = addr & MON_ADDR_MASK & ~7
+    if a >= MON_TAV:
+        pair, crossing = divmod((a - MON_TAV) >> 3, gctp_tav.PAIR_CROSSINGS)
+        return ("tav", pair, crossing) if pair < items // 2 and crossing < orbit else None
     if a < MON_OPEN:
         return ("closed", a >> 3) if a >> 3 < COUNTERS else None
     if a < MON_RECORD:
@@ -155,6 +161,8 @@ def describe_region(region):
         return "crossing %d channels %d and %d" % (region[1], 2 * region[2], 2 * region[2] + 1)
     if region[0] == "mask":
         return "raised mask of items %d to %d" % (64 * region[1], 64 * region[1] + 63)
+    if region[0] == "tav":
+        return "items %d and %d crossing %d" % (2 * region[1], 2 * region[1] + 1, region[2])
     return "crossing %d channels %d to %d (packed)" % (region[1], 4 * region[2], 4 * region[2] + 3)
 
 
@@ -216,6 +224,9 @@ class Stimulus:
         self.mon_writes = []
         self.mon_aborts = []
         self.factors = []  # correction factors software computed from what it read
+        self.tav_lines = []  # per-bunch TAV dump lines: cycle, item, crossing, value, line number
+        self.tav_dumps = []  # dump ends: cycle, line count and the span of its lines
+        self.mon_addr_digits = 0  # widest monitoring address written in a MAR line
         self.upstream = []  # upstream timing word changes: cycle, valid, data
         self.busy_out = []  # busy_out changes: cycle, level (None for x)
         self.loads = []  # RAM table words loaded in reset: cycle, table address, data
@@ -434,6 +445,7 @@ def _parse_output(st, out_path):
     tw_bits = 16 * ports
     tw_digits = 4 * ports
     bursts = st.mon_bursts
+    tav_first = 0
     with open(out_path) as f:
         for number, line in enumerate(f, 1):
             fields = line.split()
@@ -448,6 +460,9 @@ def _parse_output(st, out_path):
                     bursts[-1]["beats"].append(
                         (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]),
                          None if unknown else int(fields[5], 16)))
+                elif tag == "TVD" and size == 5:
+                    st.tav_lines.append((int(fields[1]), int(fields[2]), int(fields[3]),
+                                         hex_field(fields[4], 32), number))
                 elif tag == "TW" and size == 3:
                     if len(fields[2]) != tw_digits:
                         raise ValueError("width")
@@ -462,9 +477,14 @@ def _parse_output(st, out_path):
                 elif tag == "R" and size == 4:
                     st.stream.append((int(fields[1]), int(fields[2]), int(fields[3], 16)))
                 elif tag == "MAR" and size == 7:
+                    st.mon_addr_digits = max(st.mon_addr_digits, len(fields[3]))
                     bursts.append(dict(time=int(fields[1]), id=int(fields[2], 16),
                                        addr=int(fields[3], 16), len=int(fields[4]),
                                        size=int(fields[5]), burst=int(fields[6]), beats=[]))
+                elif tag == "TVE" and size == 3:
+                    st.tav_dumps.append(dict(time=int(fields[1]), count=int(fields[2]),
+                                             first=tav_first, end=len(st.tav_lines)))
+                    tav_first = len(st.tav_lines)
                 elif tag == "MRX" and size == 2:
                     st.mon_aborts.append(int(fields[1]))
                 elif tag == "MW" and size == 7:
@@ -488,6 +508,9 @@ def _parse_output(st, out_path):
                     raise ValueError(tag)
             except (ValueError, IndexError):
                 st.bad_lines.append("%s:%d: %s" % (out_path, number, line.rstrip()))
+    for cycle, _, _, _, number in st.tav_lines[tav_first:]:
+        st.bad_lines.append("%s:%d: TVD line at cycle %d with no TVE after it"
+                            % (out_path, number, cycle))
 
 
 # SEGMENTS
@@ -567,6 +590,7 @@ class Model:
         self.scenario = None
         self.periphery = gctp_periphery.Periphery(self)
         self.hot = gctp_hot.HotRule(self, ModelError)
+        self.bunch_tav = gctp_tav.BunchTav(self)
         for _, text in st.marks:
             if text.startswith("scenario "):
                 self.scenario = text.split()[1]
@@ -631,7 +655,8 @@ class Model:
         for c in st.twx:
             self.error("m_tw_data changed inside a crossing at cycle %d" % c)
         for kind, items in (("monitoring read", st.mon_bursts), ("monitoring write", st.mon_writes),
-                            ("correction factor", st.factors)):
+                            ("correction factor", st.factors),
+                            ("per-bunch TAV dump", st.tav_dumps)):
             for item in items:
                 if not item.get("seen"):
                     self.error("%s at cycle %d outside a running core" % (kind, item["time"]))
@@ -2417,11 +2442,13 @@ class Model:
         self.mon_maybe = set()  # kept records that a full queue may have dropped instead
         self.mon_found_empty = False  # the last lone beat at 0x020000 found the queue empty
         self.mon_read_sets = {}
+        self.bunch_tav.begin()
         self._monitor_windows(seg)
         for burst in self.st.mon_bursts:
             if seg.start <= burst["time"] < seg.end:
                 burst["seen"] = True
                 self._check_burst(burst, seg)
+        self.bunch_tav.segment_done(seg)
         self._admit_pushes(seg.end + 1)
         for w in self.st.mon_writes:
             if seg.start <= w["time"] < seg.end:
@@ -2510,7 +2537,7 @@ class Model:
         pending = None  # a beat at 0x020000 waiting for the beat that follows it
         for n, (valid, taken, addr, resp, data) in enumerate(beats):
             a = burst["time"]
-            expect_addr = (burst["addr"] + 8 * n) & 0xFFFFFF
+            expect_addr = (burst["addr"] + 8 * n) & MON_ADDR_MASK
             if well_formed and addr != expect_addr:
                 self.error("%s beat %d logged at 0x%06x, expected 0x%06x" % (what, n, addr,
                                                                              expect_addr))
@@ -2527,9 +2554,15 @@ class Model:
                 pending = None
             if region is None:
                 self.bump("mon_slverr_beats")
+                if well_formed and addr >= MON_TAV:
+                    self.bunch_tav.unmapped(addr)
                 if resp != SLVERR or data != 0:
                     self.error(where + ": RRESP %d data 0x%016x, expected SLVERR and 0 (%s)"
                                % (resp, data, "unmapped" if well_formed else "size or burst type"))
+            elif region[0] == "tav":
+                self.bunch_tav.beat(region, a, valid, resp, data, where)
+                if n:
+                    self.bunch_tav.next_pair(beats[n - 1][2], region)
             elif region[0] in ("closed", "hist", "packed", "mask"):
                 self._check_closed_beat(region, a, valid, resp, data, where)
             elif region[0] == "open":
@@ -2555,6 +2588,8 @@ class Model:
     def _check_closed_beat(self, region, a, v, resp, data, where):
         blocks, may_be_empty = self._closed_state(a, v)
         kind = region[0]
+        if kind == "closed":
+            self.bunch_tav.counter_seen(blocks, region[1], resp, data)
         if resp == SLVERR:
             self.bump("mon_closed_slverr")
             if data != 0:
@@ -3243,7 +3278,8 @@ COVER_GOALS = {
     "hot_threshold_max": {"hot_trips_threshold_max": 1, "hot_counts_saturated": 1,
                           "hot_raised_blocks": 1},
     "hot_orbit_errors": {"hot_dropped_early": 2, "hot_dropped_missing": 2,
-                         "hot_dropped_relock": 2, "hot_commits": 4, "hot_flag_reads_nonzero": 3},
+                         "hot_dropped_relock": 2, "hot_commits": 4, "hot_flag_reads_nonzero": 3,
+                         "hot_commits_one_event_orbit": 1},
     "hot_commit_clear": {"hot_commit_meets_clear": 2, "hot_trips": 8, "hot_raised_blocks": 1},
     "hot_menu": {"hot_menu_clears_with_flags": 1, "hot_dropped_menu": 2,
                  "hot_raised_blocks": 2, "hot_mask_reads_nonzero": 2},
@@ -3253,6 +3289,24 @@ COVER_GOALS = {
                    "records": 30, "veto_source_0": 10, "veto_source_2": 10, "veto_source_3": 10,
                    "mon_closed_beats": 1500, "mon_packed_beats": 6144, "factor_checks": 1},
 }
+
+# Goals of the per-bunch TAV counts. They hold for logs with 25-bit monitoring addresses (seven
+# digits), because the testbench that writes those is the one that reads the new region.
+TAV_COUNT_GOALS = {"tav_port_bins": 1, "tav_sets_dumped": 1}
+TAV_COVER_GOALS = {
+    "count_random": dict(TAV_COUNT_GOALS, tav_quiet_row_zero_bins=1),
+    "count_flush": TAV_COUNT_GOALS,
+    "count_orbit_errors": TAV_COUNT_GOALS,
+    "count_switch": TAV_COUNT_GOALS,
+    "sa_count_random": TAV_COUNT_GOALS,
+    "tav_port": dict(TAV_COUNT_GOALS, tav_slverr_not_ready=1, tav_unmapped_beats=1,
+                     tav_bursts_into_next_pair=1),
+    "tav_every_item": TAV_COUNT_GOALS,
+    "tav_whole_sets": dict(TAV_COUNT_GOALS, tav_sets_read_whole=1),
+}
+for _scenario, _points in TAV_COVER_GOALS.items():
+    COVER_GOALS.setdefault(_scenario, {}).update(_points)
+TAV_LOG_DIGITS = 7
 
 # Goals that only the stand-alone build can reach, on top of those of the scenario
 STANDALONE_COVER_GOALS = {
@@ -3303,6 +3357,9 @@ def main(argv=None):
             shown.add(key)
             print("NOTE " + text)
     goals = dict(COVER_GOALS.get(model.scenario, {}))
+    if st.mon_addr_digits < TAV_LOG_DIGITS and not st.tav_dumps:
+        for name in TAV_COVER_GOALS.get(model.scenario, {}):
+            goals.pop(name, None)
     if model.b.standalone:
         goals.update(STANDALONE_COVER_GOALS.get(model.scenario, {}))
     for spec in args.cover:
@@ -3317,6 +3374,7 @@ def main(argv=None):
     print("cover: " + ", ".join("%s=%d" % kv for kv in sorted(model.cover.items())))
     print("timing words compared: %d crossings, output phase offset %s"
           % (model.compared_words, model.tw_offset))
+    print(model.bunch_tav.report())
     failed = bool(model.mismatches or model.errors)
     if model.compared_words == 0:
         print("ERROR no timing word was compared")

@@ -1,4 +1,6 @@
 import atexit
+import contextlib
+import io
 import os
 import shutil
 import subprocess
@@ -1498,6 +1500,275 @@ class HotRuleTests(unittest.TestCase):
         self.assertEqual(m.hot.commits[0][1], 1 << 5)
         self.assertEqual(m.cover["hot_counts_saturated"], 1)
         self.assertEqual(m.cover["hot_trips_threshold_max"], 1)
+
+
+# PER-BUNCH TAV COUNTS
+import gctp_tav  # noqa: E402
+
+ITEMS = rm.CENTRAL.items
+TAV_BINS = ITEMS * ORBIT
+
+
+def tav_addr(pair, crossing):
+    return 0x1000000 + 8 * (4096 * pair + crossing)
+
+
+def tav_dump(at, bins, count=None):
+    """A backdoor dump of the closed set as the testbench writes it: the nonzero bins, then the
+    number of lines."""
+    lines = ["TVD %d %d %d %x" % (at, item, crossing, value)
+             for (item, crossing), value in sorted(bins.items())]
+    return lines + ["TVE %d %d" % (at, len(lines) if count is None else count)]
+
+
+def fire_at(b, orbit, numbers, bit=1):
+    """Input bits on the events numbered `numbers` in `orbit`: a word is presented one crossing
+    after it arrives."""
+    for n in numbers:
+        k = b.event_crossing(orbit, n) - 1
+        old = b.words.get((k, 0), (0, 3, 0, 0))[0]
+        b.word(k, 0, old | bit)
+
+
+def two_items(setup_extra=None):
+    """Items 5 (input 0) and 6 (input 1) of partition 0, blocks 1 and 2 starting at orbits 1 and 2,
+    block 0 released in orbit 1."""
+    b = Bench(orbits=3)
+
+    def setup(b):
+        b.simple_item(5, 3, 0, 0)
+        b.simple_item(6, 4, 1, 0)
+        if setup_extra:
+            setup_extra(b)
+    configure_and_swap(b, setup)
+    b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(1, 1000)))
+    return b
+
+
+class BunchTavTests(unittest.TestCase):
+    def test_map_of_the_region(self):
+        self.assertEqual(gm.mon_decode(tav_addr(0, 0), ORBIT), ("tav", 0, 0))
+        self.assertEqual(gm.mon_decode(tav_addr(511, ORBIT - 1) + 7, ORBIT),
+                         ("tav", 511, ORBIT - 1))
+        self.assertIsNone(gm.mon_decode(tav_addr(3, ORBIT), ORBIT))
+        self.assertIsNone(gm.mon_decode(tav_addr(3, 4095), ORBIT))
+        self.assertEqual(gm.mon_decode(tav_addr(127, 5), ORBIT, 256), ("tav", 127, 5))
+        self.assertIsNone(gm.mon_decode(tav_addr(128, 5), ORBIT, 256))
+        self.assertIsNone(gm.mon_decode(0x0FFFFF8, ORBIT))
+        # bit 24 is part of the address, bit 25 is not
+        self.assertEqual(gm.mon_decode(0x2000000 + 8 * 5, ORBIT), ("closed", 5))
+        self.assertEqual(gctp_tav.tav_fields(0x1FFFFF8), (511, 4095))
+        self.assertIsNone(gctp_tav.tav_fields(0x0FFFFF8))
+
+    def test_small_block_with_known_tavs(self):
+        # block 1 is orbit 1: item 5 fires on events 100, 101 and 3000, item 6 on 100 and 2000;
+        # event 100 of orbits 0 and 2 fires both, outside block 1
+        b = two_items()
+        for orbit in (0, 1, 2):
+            fire_at(b, orbit, [100], 3)
+        fire_at(b, 1, [101, 3000], 1)
+        fire_at(b, 1, [2000], 2)
+        k2 = b.event_crossing(2, 0)
+        mine = {(5, 100): 1, (5, 101): 1, (5, 3000): 1, (6, 100): 1, (6, 2000): 1}
+        at = b.cycle(k2 + 300)
+        m = Monitor()
+        m.read(at, tav_addr(2, 100), [(0, 1 << 32), (0, 1 << 32), (0, 0)])
+        m.read(at + 10, tav_addr(3, 2000), [(0, 1)])
+        m.read(at + 20, tav_addr(2, 3000), [(0, 1 << 32)])
+        m.read(at + 30, tav_addr(2, 200), [(0, 0)])  # no TAV of any item at crossing 200
+        m.read(at + 40, tav_addr(3, 100), [(0, 1)])
+        model, _, _ = run_model(b, extra=m.lines + tav_dump(at + 100, mine))
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        expected = gctp_tav.ExpectedSet(model, 1)
+        self.assertEqual(expected.items.tolist(), [5, 6])
+        self.assertEqual({(int(expected.items[r]), int(x)): int(expected.bins[r, x])
+                          for r, x in zip(*np.nonzero(expected.bins))}, mine)
+        self.assertEqual(model.cover["mon_tav_beats"], 7)
+        self.assertEqual(model.cover["tav_port_bins"], 14)
+        self.assertEqual(model.cover["tav_quiet_row_zero_bins"], 4)  # crossings 102 and 200
+        self.assertEqual(model.cover["tav_sets_dumped"], 1)
+        self.assertEqual(model.cover["tav_item_sums"], ITEMS)
+        self.assertEqual(model.bunch_tav.dump_bins, TAV_BINS)
+        self.assertEqual(model.bunch_tav.port_bins, 14)
+
+        # a wrong beat, a count moved to the next crossing, and a stray count
+        m = Monitor()
+        m.read(at, tav_addr(2, 100), [(0, 2 << 32)])
+        moved = dict(mine)
+        del moved[(5, 3000)]
+        moved[(5, 3001)] = 1
+        stray = dict(mine)
+        stray[(7, 5)] = 1
+        model, _, _ = run_model(b, extra=m.lines + tav_dump(at + 100, moved)
+                                + tav_dump(at + 200, stray))
+        self.assertEqual(errors(model), [])
+        self.assertEqual(len(model.mismatches), 5, model.mismatches)
+        self.assertEqual(len([t for t in model.mismatches if "sum" in t]), 1)
+        self.assertEqual(model.bunch_tav.mismatch_count, 5)
+
+    def test_sum_check_takes_the_counter_read(self):
+        # item 5 fires on every event of block 1 (orbit 1); whole-pair reads of items 4 and 5
+        b = counting_bench()
+        k2 = b.event_crossing(2, 0)
+        at = b.cycle(k2 + 300)
+        m = Monitor()
+        for first in range(0, ORBIT, 256):
+            beats = min(256, ORBIT - first)
+            m.read(at + 300 * (first // 256), tav_addr(2, first), [(0, 1 << 32)] * beats)
+        m.read(at - 50, 8 * (2048 + 5), [(0, ORBIT)])
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        self.assertEqual(model.cover["tav_item_sums"], 2)
+        self.assertEqual(model.bunch_tav.port_bins, 2 * ORBIT)
+        m.lines[-2:] = []
+        m.read(at - 50, 8 * (2048 + 5), [(0, ORBIT + 1)])
+        model, _, _ = run_model(b, extra=m.lines)
+        # the counter itself, and the sum of the bins against the counter read
+        self.assertEqual(len(model.mismatches), 2, model.mismatches)
+        self.assertIn("TAV counter read is %d" % (ORBIT + 1), model.mismatches[-1])
+
+    def test_relock_that_repeats_a_crossing_number(self):
+        # Item 5 fires on every event from block 1 on. The pulse of orbit 2 comes again one
+        # crossing later and re-locks at once, so crossing number 0 occurs twice in a row. Block 1
+        # holds orbit 1, the crossing numbered 0 before the re-lock and the whole re-locked orbit.
+        b = Bench(orbits=4)
+        for k in range(b.crossings):
+            b.word(k, 0, 1)
+
+        def setup(b):
+            b.simple_item(5, 3, 0, 0)
+        configure_and_swap(b, setup)
+        b.reg("TIM_CTRL", 1, at=b.cycle(b.event_crossing(1, 500)))
+        relock = b.event_crossing(2, 1)
+        b.extra_pulse.add(relock)
+        b.missing_pulse.add(b.event_crossing(3, 0))
+        b.extra_pulse.add(b.event_crossing(3, 1))
+        b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(2, 1000)))
+        at = b.cycle(b.event_crossing(3, 400))
+        m = Monitor()
+        m.read(at, tav_addr(2, 0), [(0, 3 << 32), (0, 2 << 32)])
+        m.read(at + 10, tav_addr(2, ORBIT - 1), [(0, 2 << 32)])
+        mine = {(5, n): 2 for n in range(ORBIT)}
+        mine[(5, 0)] = 3
+        model, _, _ = run_model(b, extra=m.lines + tav_dump(at + 100, mine))
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        self.assertEqual(model.x[relock - 1], 0)
+        self.assertEqual(model.x[relock], 0)
+        self.assertEqual([blk.start for blk in model.blocks][1:],
+                         [b.event_crossing(1, 0), b.event_crossing(3, 1)])
+        self.assertEqual(int(model._block_vector(1)[2048 + 5]), 2 * ORBIT + 1)
+        self.assertEqual(model.cover["tav_sets_dumped"], 1)
+        mine[(5, 0)] = 2  # the repeated crossing counted once
+        model, _, _ = run_model(b, extra=tav_dump(at + 100, mine))
+        self.assertEqual(len(model.mismatches), 2, model.mismatches)
+
+    def test_block_change_with_tavs_on_first_and_last_events(self):
+        # Item 5 fires on events 0 and ORBIT-1 of every orbit. Blocks 1 and 2 are orbits 1 and 2,
+        # so each closed set holds exactly its own first and last events.
+        b = Bench(orbits=4)
+        for orbit in range(4):
+            fire_at(b, orbit, [0, ORBIT - 1] if orbit else [ORBIT - 1])
+
+        def setup(b):
+            b.simple_item(5, 3, 0, 0)
+        configure_and_swap(b, setup)
+        b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(1, 1000)))
+        b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(2, 300)))
+        b.reg("LB_CMD", 1, at=b.cycle(b.event_crossing(2, 1000)))
+        mine = {(5, 0): 1, (5, ORBIT - 1): 1}
+        first = b.cycle(b.event_crossing(2, 260))
+        second = b.cycle(b.event_crossing(3, 260))
+        m = Monitor()
+        for at in (first, second):
+            m.read(at, tav_addr(2, ORBIT - 1), [(0, 1 << 32)])
+            m.read(at + 10, tav_addr(2, 0), [(0, 1 << 32), (0, 0)])
+        lines = m.lines + tav_dump(first + 100, mine) + tav_dump(second + 100, mine)
+        model, _, _ = run_model(b, extra=lines)
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        self.assertEqual(model.cover["tav_sets_dumped"], 2)
+        self.assertEqual([int(model._block_vector(n)[2048 + 5]) for n in (1, 2)], [2, 2])
+        # the first event of block 2 counted in block 1, and the last of block 1 in block 2
+        shifted = {(5, 0): 2}
+        late = {(5, 0): 1}
+        model, _, _ = run_model(b, extra=tav_dump(first + 100, shifted)
+                                + tav_dump(second + 100, late))
+        self.assertEqual(errors(model), [])
+        # two bins of each block, and the sum of block 2
+        self.assertEqual(len(model.mismatches), 4, model.mismatches)
+
+    def test_reads_and_dumps_at_the_changeover(self):
+        b = counting_bench()
+        k1 = b.event_crossing(1, 0)
+        k2 = b.event_crossing(2, 0)
+        m = Monitor()
+        m.read(b.cycle(k1 + 300), tav_addr(2, 7), [(0, 0)])  # block 0 had no TAV
+        m.read(b.cycle(k2 - 50), tav_addr(2, 7), [(0, 0)])  # still block 0
+        m.read(b.cycle(k2) - 12, tav_addr(2, 7), [(0, 0)])  # either side of the clear
+        m.read(b.cycle(k2) - 8, tav_addr(2, 7), [(2, 0)])
+        m.read(b.cycle(k2 + 2), tav_addr(2, 7), [(2, 0)])  # cleared, drain running
+        m.read(b.cycle(k2 + 300), tav_addr(2, 7), [(0, 1 << 32)])  # block 1
+        lines = m.lines + tav_dump(b.cycle(k2 + 1), {})  # closed_ready 0, the set of block 0
+        lines += tav_dump(b.cycle(k2 + 3) + 2, {(5, n): 1 for n in range(ORBIT)})  # block 1
+        model, _, _ = run_model(b, extra=lines)
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        self.assertEqual(model.cover["tav_slverr_not_ready"], 2)
+        self.assertEqual(model.cover["tav_sets_dumped"], 2)
+
+        m = Monitor()
+        m.read(b.cycle(k1 + 300), tav_addr(2, 7), [(2, 0)])  # ready for sure
+        m.read(b.cycle(k2 - 50), tav_addr(2, 7), [(0, 1 << 32)])  # block 1 before its close
+        m.read(b.cycle(k2 + 2), tav_addr(2, 7), [(0, 1 << 32)])  # OKAY while not ready
+        m.read(b.cycle(k2 + 300), tav_addr(2, 7), [(0, 0)])  # block 0 after the change-over
+        lines = m.lines + tav_dump(b.cycle(k1 - 100), {})  # nothing closed yet
+        lines += tav_dump(b.cycle(k2 + 3) + 1, {})  # the last writes of block 1 may be pending
+        lines += tav_dump(b.cycle(k2 + 300), {(5, 1): 1}, count=2)
+        model, _, _ = run_model(b, extra=lines)
+        self.assertEqual(len(model.mismatches), 3 + ORBIT, model.mismatches[:5])
+        self.assertEqual(len(errors(model)), 4, errors(model))
+
+    def test_goals_hold_for_logs_of_the_wide_address(self):
+        b = Bench(orbits=2)
+        b.lines.append("MARK %d scenario tav_port" % T0)
+        m, stim, out = run_model(b)
+        words = ["TW %d %0128x" % (cycle, value) for cycle, value in expected_log(m)]
+        at = b.cycle(b.event_crossing(1, 300))
+        for digits, failed in ((6, False), (7, True)):
+            with open(out, "w") as f:
+                f.write("\n".join(["Q 0 0"] + words + [
+                    "MAR %d 5 %0*x 0 3 1" % (at, digits, 8),
+                    "MRB %d %d %0*x 2 %016x" % (at + 2, at + 2, digits, 8, 0)]) + "\n")
+            report = io.StringIO()
+            with contextlib.redirect_stdout(report):
+                status = gm.main([stim, out])
+            self.assertEqual(status, int(failed), report.getvalue())
+            self.assertIn("per-bunch TAV bins compared: 0 by port, 0 by dump (0 dumps), 0 item "
+                          "sums checked, 0 mismatches", report.getvalue())
+        self.assertIn("cover point tav_unmapped_beats reached 0, needs 1", report.getvalue())
+
+    def test_bursts_across_the_ends_of_the_region(self):
+        b = counting_bench()
+        at = b.cycle(b.event_crossing(2, 300))
+        m = Monitor()
+        # from the unmapped crossings of pair 2 into pair 3, then into unmapped pairs at the top
+        m.read(at, tav_addr(2, 4094), [(2, 0), (2, 0), (0, 0), (0, 0)])
+        m.read(at + 10, tav_addr(2, ORBIT - 1), [(0, 1 << 32), (2, 0)])
+        m.read(at + 20, 0x0FFFFF8, [(2, 0), (0, 0)])  # below the region into it
+        # past bit 24 to counter 0, beat addresses formed modulo 2^25
+        m.lines += ["MAR %d 5 1fffff8 1 3 1" % (at + 30),
+                    "MRB %d %d 1fffff8 2 %016x" % (at + 32, at + 32, 0),
+                    "MRB %d %d 0000000 0 %016x" % (at + 33, at + 33, 0)]
+        model, _, _ = run_model(b, extra=m.lines)
+        self.assertEqual(errors(model), [])
+        self.assertEqual(model.mismatches, [])
+        self.assertEqual(model.cover["tav_bursts_into_next_pair"], 1)
+        self.assertEqual(model.cover["tav_unmapped_beats"], 4)
+        self.assertEqual(model.cover["tav_unmapped_crossing_beats"], 4)
+        self.assertEqual(model.cover["mon_tav_beats"], 4)
 
 if __name__ == "__main__":
     outcome = unittest.main(exit=False).result
