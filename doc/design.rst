@@ -510,9 +510,9 @@ L = ITEMS/8 lanes per slot, a word holds the bins of W = min(4, L) lanes of one 
 in bits 32j+31:32j, so a slot has G = L/W words. Bank (g, p) of a set holds word g of the
 slots of parity p, at address 4b + (s div 2) for slot s and crossing number b, so it is 4 x ORBIT
 words of 32W bits. A set has 2G banks: 64 at full size in the central build, 16 in the stand-alone
-build, 4 in the layout builds and 2 in the formal build, where a word holds two bins. L must be a power
-of two (ITEMS = 16, 32, ..., 1,024), so that a slot and lane are fields of an item index and items 2c and
-2c+1 always share a word.
+build, 4 in the layout builds and 2 in the formal build, where a word holds two bins. ITEMS must be 16 or a
+multiple of 32, so that a slot has a whole number of words and items 2c and 2c+1 always share a
+word.
 
 .. list-table::
    :header-rows: 1
@@ -570,10 +570,13 @@ Even-slot banks read in phases 1, 3, 5 and 7 and write in 4, 6, 8 and 0, odd-slo
 4, 6 and 8 and write in 5, 7, 9 and 1, so no bank is asked for two accesses in a cycle and no beat
 waits. A re-lock that repeats a crossing number on the next crossing reads slot s in phase s+1 of
 that crossing, after its write in phase s+4 of the crossing before. Only the open set counts, so
-the closed set's banks serve the reads: a read addresses bank (g, p) of the closed set in the cycle
-of the request, the macro select is registered in the next cycle, and the half word, the bank and
-the written flag are selected into the answer register in the cycle after that. A core reset clears
-every flag and stage, and set 0 is open after it.
+the closed set's banks serve the reads: a read addresses bank (g, p) of the closed set and looks up
+the row's written flag in the cycle of the request, the bank's word after the macro select is
+registered in the next cycle, and the half word and the flag are applied in the answer register in
+the cycle after that. A read in a cycle where ``tav_closed_ready`` is low is answered zero without a
+bank access, because in the cycle after a change-over the last beat of the old block still writes
+what has become the closed set. A core reset clears every flag and the valid bit of every stage,
+and set 0 is open after it. The data registers of the stages are not reset.
 
 For the testbench the unit keeps its bank writes on named nets, from which a bound monitor rebuilds
 a set's contents:

@@ -57,8 +57,9 @@ Two builds share one core.
      - 3,564
      - 12
 
-ITEMS and TERMS are multiples of 8, and ITEMS/8 is a power of two for the per-bunch TAV counts. With L = ITEMS/8 item lanes and M = TERMS/8 term lanes, item i
-is formed in slot i div L and lane i mod L, and term t in slot t div M and lane t mod M.
+ITEMS and TERMS are multiples of 8, and ITEMS is 16 or a multiple of 32 for the per-bunch TAV
+counts. With L = ITEMS/8 item lanes and M = TERMS/8 term lanes, item i is formed in slot i div L
+and lane i mod L, and term t in slot t div M and lane t mod M.
 
 Clocks and resets
 -----------------

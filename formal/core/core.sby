@@ -56,9 +56,9 @@ search: abc bmc3
 # The checker follows one free item, one free event and one free bit of the trigger type and data.
 # It reads dead-times and buckets from the veto unit's active copy and the port map from the timing
 # unit's active copy, both of which the configuration tasks prove.
-# The readout, counter, histogram and monitor units are black boxes whose outputs are free, which
-# only adds behaviour. The trigger path sees them only through readout busy and the counter drain.
-read_slang -D GCTP_CORE_CHK_SYMBOLIC -D GCTP_CORE_CHK_BUCKETS=4 -D GCTP_CORE_CHK_DELAYS=4 -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_core_chk.sv gctp_core_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --top gctp_core_formal
+# The readout, counter, histogram, per-bunch TAV and monitor units are black boxes whose outputs are
+# free, which only adds behaviour. The trigger path sees them only through readout busy and the counter drain.
+read_slang -D GCTP_CORE_CHK_SYMBOLIC -D GCTP_CORE_CHK_BUCKETS=4 -D GCTP_CORE_CHK_DELAYS=4 -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_core_chk.sv gctp_core_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --blackboxed-module gctp_bunch_tav --top gctp_core_formal
 hierarchy -top gctp_core_formal
 cutpoint -blackbox
 # Every task keeps the environment checks and its own assertions. The aligner latency is not proven

@@ -29,10 +29,10 @@ kind: smtbmc yices
 search: abc bmc3
 
 [script]
-# The checker follows every item. The readout, counter, histogram and monitor units are black boxes
-# whose outputs are free, and so are the count lanes of the hot-item unit, which leaves its
+# The checker follows every item. The readout, counter, histogram, per-bunch TAV and monitor units
+# are black boxes whose outputs are free, and so are the count lanes of the hot-item unit, which leaves its
 # candidates free in every cycle. That only adds behaviour.
-read_slang -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_hot_props_chk.sv gctp_hot_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --blackboxed-module gctp_hot_items_lane --top gctp_hot_formal
+read_slang -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_hot_props_chk.sv gctp_hot_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --blackboxed-module gctp_bunch_tav --blackboxed-module gctp_hot_items_lane --top gctp_hot_formal
 hierarchy -top gctp_hot_formal
 cutpoint -blackbox
 # Every task keeps the environment checks and its own assertions.

@@ -56,7 +56,7 @@ module gctp_isolation_formal #(
 
   // The monitoring port is idle.
   wire [3:0] s_axi_awid = 4'd0;
-  wire [23:0] s_axi_awaddr = 24'd0;
+  wire [24:0] s_axi_awaddr = 25'd0;
   wire [7:0] s_axi_awlen = 8'd0;
   wire [2:0] s_axi_awsize = 3'd0;
   wire [1:0] s_axi_awburst = 2'd0;
@@ -67,7 +67,7 @@ module gctp_isolation_formal #(
   wire s_axi_wvalid = 1'b0;
   wire s_axi_bready = 1'b1;
   wire [3:0] s_axi_arid = 4'd0;
-  wire [23:0] s_axi_araddr = 24'd0;
+  wire [24:0] s_axi_araddr = 25'd0;
   wire [7:0] s_axi_arlen = 8'd0;
   wire [2:0] s_axi_arsize = 3'd0;
   wire [1:0] s_axi_arburst = 2'd0;

@@ -19,10 +19,10 @@ aigsmt none
 abc pdr
 
 [script]
-# The readout, counter, histogram and monitor units are black boxes whose outputs are free, which
-# only adds behaviour. The trigger path sees them only through readout busy and the counter drain.
-~calibration_map: read_slang -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --top gctp_isolation_formal
-calibration_map: read_slang -D GCTP_ISOLATION_FREE_MAP -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --top gctp_isolation_formal
+# The readout, counter, histogram, per-bunch TAV and monitor units are black boxes whose outputs are
+# free, which only adds behaviour. The trigger path sees them only through readout busy and the counter drain.
+~calibration_map: read_slang -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --blackboxed-module gctp_bunch_tav --top gctp_isolation_formal
+calibration_map: read_slang -D GCTP_ISOLATION_FREE_MAP -I rtl -f rtl/central.f -f rtl/common/sim/fakeram.f gctp_isolation_formal.sv --blackboxed-module gctp_readout --blackboxed-module gctp_counters --blackboxed-module gctp_histogram --blackboxed-module gctp_monitor --blackboxed-module gctp_mon_axi --blackboxed-module gctp_bunch_tav --top gctp_isolation_formal
 hierarchy -top gctp_isolation_formal
 cutpoint -blackbox
 busy: delete */t:$check */*a_busy_masked */*a_veto_sources %u */*a_env_* %u %d

@@ -6,10 +6,12 @@
 -f rtl/common/sim/fakeram.f
 dv/checkers/gctp_aligner_chk.sv
 dv/checkers/gctp_bunch_group_chk.sv
+dv/checkers/gctp_bunch_tav_chk.sv
 dv/checkers/gctp_cal_arbiter_chk.sv
 dv/checkers/gctp_core_chk.sv
 dv/checkers/gctp_formal_props_chk.sv
 dv/checkers/gctp_hot_props_chk.sv
+dv/checkers/gctp_bunch_tav_props_chk.sv
 dv/checkers/gctp_counters_chk.sv
 dv/checkers/gctp_generators_chk.sv
 dv/checkers/gctp_histogram_chk.sv
