@@ -1,6 +1,8 @@
 // Assertions bound to the monitoring port.
 module gctp_mon_axi_chk #(
-    parameter int ORBIT = 3564
+    parameter int ITEMS  = 1024,
+    parameter int ORBIT  = 3564,
+    parameter int PAIR_W = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +17,10 @@ module gctp_mon_axi_chk #(
     input logic s_axi_bvalid,
     input logic s_axi_bready,
     input logic [3:0] s_axi_arid,
+    input logic [24:0] s_axi_araddr,
     input logic [7:0] s_axi_arlen,
+    input logic [2:0] s_axi_arsize,
+    input logic [1:0] s_axi_arburst,
     input logic s_axi_arvalid,
     input logic s_axi_arready,
     input logic [3:0] s_axi_rid,
@@ -31,6 +36,11 @@ module gctp_mon_axi_chk #(
     input logic hist_rd_valid,
     input logic [11:0] hist_rd_bin,
     input logic hist_rd_ack,
+    input logic tav_rd_valid,
+    input logic [PAIR_W-1:0] tav_rd_pair,
+    input logic [11:0] tav_rd_bin,
+    input logic tav_rd_ack,
+    input logic tav_closed_ready,
     input logic [31:0] st_mon_status,
 
     // INTERNALS
@@ -38,11 +48,13 @@ module gctp_mon_axi_chk #(
     input logic need_counter,
     input logic counter_open,
     input logic group_found,
-    input logic [9:0] group
+    input logic [9:0] group,
+    input logic closed_ready
 );
 
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int GROUPS = 892;
+  localparam int TAV_LATENCY = 3;
 
   // RESET
   // Checked without disable: nothing may be ready or valid while rst_n is low.
@@ -171,6 +183,60 @@ module gctp_mon_axi_chk #(
   a_hist_bin :
   assert property (@(posedge clk) disable iff (!rst_n) hist_rd_valid |-> hist_rd_bin < ORBIT);
 
+  // PER-BUNCH TAV READS
+  logic [TAV_LATENCY-1:0] tav_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tav_flight <= '0;
+    else tav_flight <= {tav_flight[TAV_LATENCY-2:0], tav_rd_valid};
+  end
+
+  // The port decides a request in the cycle before it leaves, on closed_ready of that cycle.
+  a_tav_request_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tav_rd_valid |-> $past(closed_ready));
+  a_tav_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) tav_rd_ack == tav_flight[TAV_LATENCY-1]);
+  a_tav_request_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tav_rd_valid |-> tav_rd_bin < ORBIT && 32'(tav_rd_pair) < ITEMS / 2);
+
+  // The unit drops tav_closed_ready in the cycle after its change-over, so no request may be
+  // answered then or be on its way.
+  a_tav_none_past_changeover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tav_closed_ready |-> !tav_rd_valid && tav_flight == '0 && !tav_rd_ack);
+
+  // Beat addresses of the burst, to judge the answers of the region.
+  logic [24:0] beat_addr;
+  logic burst_good;  // size 8, INCR
+  logic ready_seen;  // closed_ready was high since the address handshake
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_addr  <= '0;
+      burst_good <= 1'b0;
+      ready_seen <= 1'b0;
+    end else if (s_axi_arvalid && s_axi_arready) begin
+      beat_addr  <= {s_axi_araddr[24:3], 3'b000};
+      burst_good <= s_axi_arsize == 3'd3 && s_axi_arburst == 2'b01;
+      ready_seen <= 1'b0;
+    end else begin
+      if (closed_ready) ready_seen <= 1'b1;
+      if (s_axi_rvalid && s_axi_rready) beat_addr <= beat_addr + 25'd8;
+    end
+  end
+
+  wire tav_beat = beat_addr[24];
+  wire tav_beat_mapped = burst_good && 32'(beat_addr[14:3]) < ORBIT &&
+      32'(beat_addr[23:15]) < ITEMS / 2;
+
+  a_tav_unmapped_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && tav_beat && !tav_beat_mapped |-> s_axi_rresp == SLVERR);
+  a_tav_unready_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && tav_beat && !ready_seen && !closed_ready |-> s_axi_rresp == SLVERR);
+
   // STATUS
   a_records_queued :
   assert property (@(posedge clk) disable iff (!rst_n) st_mon_status[5:1] <= 5'd16);
@@ -185,11 +251,20 @@ module gctp_mon_axi_chk #(
       s_axi_rvalid && s_axi_rready ##1 s_axi_rvalid && s_axi_rready ##1 s_axi_rvalid && s_axi_rready);
   c_read_after_reset :
   cover property (@(posedge clk) $rose(rst_n) ##0 s_axi_arvalid && s_axi_arready);
+  c_tav_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_rvalid && s_axi_rready && tav_beat && s_axi_rresp != SLVERR) [* 8]);
+  c_tav_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && s_axi_rready && tav_beat && !tav_beat_mapped ##1
+      s_axi_rvalid && s_axi_rready && tav_beat && tav_beat_mapped);
 
 endmodule
 
 bind gctp_mon_axi gctp_mon_axi_chk #(
-    .ORBIT(ORBIT)
+    .ITEMS (ITEMS),
+    .ORBIT (ORBIT),
+    .PAIR_W(PAIR_W)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -204,7 +279,10 @@ bind gctp_mon_axi gctp_mon_axi_chk #(
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),
     .s_axi_arid(s_axi_arid),
+    .s_axi_araddr(s_axi_araddr),
     .s_axi_arlen(s_axi_arlen),
+    .s_axi_arsize(s_axi_arsize),
+    .s_axi_arburst(s_axi_arburst),
     .s_axi_arvalid(s_axi_arvalid),
     .s_axi_arready(s_axi_arready),
     .s_axi_rid(s_axi_rid),
@@ -220,10 +298,84 @@ bind gctp_mon_axi gctp_mon_axi_chk #(
     .hist_rd_valid(hist_rd_valid),
     .hist_rd_bin(hist_rd_bin),
     .hist_rd_ack(hist_rd_ack),
+    .tav_rd_valid(tav_rd_valid),
+    .tav_rd_pair(tav_rd_pair),
+    .tav_rd_bin(tav_rd_bin),
+    .tav_rd_ack(tav_rd_ack),
+    .tav_closed_ready(tav_closed_ready),
     .st_mon_status(st_mon_status),
     .walk_reg(walk_reg),
     .need_counter(need_counter),
     .counter_open(counter_open),
     .group_found(group_found),
-    .group(group)
+    .group(group),
+    .closed_ready(closed_ready)
+);
+
+// Assertions bound to the TAV reader of the monitoring port.
+module gctp_mon_axi_tav_chk #(
+    parameter int DEPTH   = 6,
+    parameter int PTR_W   = 3,
+    parameter int LATENCY = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic beat_take,
+    input logic beat_ready,
+    input logic tav_rd_valid,
+    input logic tav_rd_ack,
+    input logic allocate,
+    input logic [PTR_W:0] held_reg,
+    input logic [DEPTH-1:0] done_reg,
+    input logic [LATENCY-1:0] flight_reg,
+    input logic answer,
+    input logic [PTR_W-1:0] answer_entry
+);
+
+  // ENTRIES
+  a_held_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_reg) <= DEPTH);
+  a_allocate_free :
+  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> 32'(held_reg) < DEPTH);
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> beat_ready && held_reg != '0);
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(done_reg)) <= 32'(held_reg));
+
+  // ANSWERS
+  // Every request comes back exactly LATENCY cycles later, into an entry still waiting for it.
+  a_answer_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) tav_rd_ack == answer);
+  a_answer_entry_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer |-> 32'(answer_entry) < DEPTH && !done_reg[answer_entry]);
+  a_burst_starts_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> held_reg == '0 && flight_reg == '0 && !tav_rd_valid);
+
+  // COVERAGE
+  c_entries_full :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(held_reg) == DEPTH);
+
+endmodule
+
+bind gctp_mon_axi_tav gctp_mon_axi_tav_chk #(
+    .DEPTH  (DEPTH),
+    .PTR_W  (PTR_W),
+    .LATENCY(LATENCY)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .beat_take(beat_take),
+    .beat_ready(beat_ready),
+    .tav_rd_valid(tav_rd_valid),
+    .tav_rd_ack(tav_rd_ack),
+    .allocate(allocate),
+    .held_reg(held_reg),
+    .done_reg(done_reg),
+    .flight_reg(flight_reg),
+    .answer(answer),
+    .answer_entry(answer_entry)
 );
