@@ -34,6 +34,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= $(GCTP_UTILIZATION)
 export PLACE_DENSITY ?= 0.60
 
+# Hold is repaired to 20 ps above zero, because the routed fast corner lost up to 10 ps against
+# the estimate that the repair saw.
+export HOLD_SLACK_MARGIN = 20
+
 # The reset ports are timed again once placement has buffered them.
 export PRE_CTS_TCL = $(GCTP_PNR_DIR)/time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(GCTP_PNR_DIR)/signoff_report.tcl
