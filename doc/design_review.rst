@@ -366,3 +366,45 @@ requirements, the plan and the interface and design notes.
      - serious
      - An item is a candidate when its count reaches the threshold.
      - ``hot_threshold_max``, ``hot_items`` unit test (a window of 65,536 events)
+
+Per-bunch TAV counts
+--------------------
+
+The per-bunch TAV section of the plan was reviewed before it was specified, by a reviewer who read
+the requirements, the plan and the interface and design notes. Five other cases held: an event with
+TAVs followed by one on the next crossing, a boundary with an L1A, re-locks that repeat or skip a
+crossing number, early and missing orbit pulses with a core reset, and closed-set reads at the
+change-over with the release handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The read-add-write does not fit a single-port bank or the clock. With a read in the beat's
+       phase and the write two phases later, the write of slot s meets the read of slot s + 2 in
+       the same bank, and the add follows a multi-macro output select in one cycle.
+     - serious
+     - The RAM output and the sum are registered, slot s is read in phase s + 1 and written in
+       phase s + 4, the banks are split by slot parity, and a word holds bins of one slot only.
+     - ``bunch_tav`` unit test (every item's TAV on every crossing for whole orbits, every bin
+       compared, at 64 items and at the formal size; ``bunch_tav_full`` at full size in the long
+       run), ``tav_every_item`` and ``sa_tav_every_item`` (every item firing on every crossing with
+       no dead-time, every bin equal to the block's orbit count; ``top_tav_every_item`` at full
+       size in the long run), the checker's one-access-per-bank assertion,
+       ``make synth-gctp_bunch_tav``
+   * - A set cannot be read through the port inside a 2-orbit block, and comparing only the items
+       that fired misses stray counts.
+     - serious
+     - An item-major map at 0x1000000 + 8(4096c + b) with a 25-bit address. The counting
+       regressions compare every bin of every block, through the port where a set fits in its
+       block and otherwise from the closed set's RAM contents at ``closed_ready``, with port reads
+       of random item pairs.
+     - ``top_count_random``, ``top_count_flush``, ``top_count_orbit_errors``,
+       ``top_count_switch`` and ``sa_count_random``, each comparing every bin of every block
+       (boundaries every 2 to 10 orbits with ECRs in the long runs ``top_count_random`` seed 2 and
+       ``sa_count_random_long``), ``tav_whole_sets`` (whole sets through the port with the release
+       handshake at the layout size; ``top_tav_whole_sets`` at full size in the long run)

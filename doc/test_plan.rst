@@ -37,9 +37,15 @@ The testbench (``dv/top``) holds the DUT and these models:
    * - monitoring master
      - ``gctp_tb_monitor_port.sv``
      - AXI4 reader with random ``ARVALID`` delays and ``RREADY`` backpressure, INCR bursts of 1 to
-       256 beats, bursts of other sizes and burst types, and refused write bursts next to the reads.
-       It checks ``RID``, ``BID``, ``RLAST`` and stable data under ``RVALID``. Background bursts run
-       in every scenario over every region of the port, mapped or not
+       256 beats at 25-bit addresses, bursts of other sizes and burst types, and refused write
+       bursts next to the reads. It checks ``RID``, ``BID``, ``RLAST`` and stable data under
+       ``RVALID``. Background bursts run in every scenario over every region of the port, mapped or
+       not, and over the per-bunch TAV region in the counting and TAV scenarios
+   * - per-bunch TAV monitor
+     - ``gctp_tb_tav_monitor.sv``
+     - bound into ``gctp_bunch_tav``; keeps a copy of both TAV sets from the bank writes and written
+       flags that the design notes name, only the words written non-zero, and dumps the closed set
+       on request
    * - record sink
      - ``gctp_tb_records.sv``
      - ``TREADY`` random, in long low stretches or always high, as the scenario sets it; every
@@ -181,6 +187,31 @@ made for every luminosity item with at least 100 TAPs in the block. It is left o
 which some crossing number occurs more or fewer times than the N orbits, as after a re-lock. The
 per-bunch formula then divides the vetoes of those bunches by the wrong number, and the two factors
 differ for a reason other than statistics. Both factors are still compared exactly.
+
+Per-bunch TAV counts
+--------------------
+
+A closed TAV set of the central build is 1,024 x 3,564 bins, about 51 orbits of beats, so a
+counting test cannot read it through the port within its block. The testbench keeps a copy of both
+sets instead, rebuilt by the bound monitor from the unit's bank writes. When software has seen
+``MON_STATUS.closed_ready`` set after a boundary, the testbench writes every bin of the closed set
+that reads non-zero, with the written flag of its row applied, as a line ``TVD <cycle> <item>
+<bin> <value>``, and then ``TVE <cycle> <lines>``. The model compares every bin of the closed block
+at that cycle, a bin that the dump leaves out being zero. The testbench also checks that each item's
+bins add up to its TAV counter read from the same closed set.
+
+The dump shows what the unit wrote, not what the port returns. So every counting test also reads,
+in the same block and before the release:
+
+- one item pair that counted, whole along its crossings, in bursts of up to 256 beats;
+- a burst of 256 beats of a pair that did not count, half the time the pair just above the last
+  that counted;
+- once per run, one crossing of every item pair, a beat per burst, at a crossing where no TAV was
+  counted when there is one.
+
+Each of these beats is compared with the testbench's copy (bins, and SLVERR with zero for an
+unmapped beat) as well as with the model. The whole-set scenarios read every bin of a set through
+the port as well.
 
 Running
 -------
@@ -325,7 +356,8 @@ Tests
        enough TAPs for the agreement check, 6 ECRs, 100 open-set beats, 50 unmapped or wrong-size
        beats, 3 refused writes
      - every counter and bin of every block, both correction factors and their agreement, the
-       boundary waiting for the release
+       boundary waiting for the release; every per-bunch TAV bin of every block (dump, item sums
+       against the TAV counters, port reads of pairs and a row, see the per-bunch TAV counts)
    * - ``top_count_flush``
      - items firing on every crossing whose counters are the last flushed (item 1023, busy input
        31, partitions 2 and 3), in each of slots 0 to 6 one item firing on every crossing and one
@@ -339,20 +371,23 @@ Tests
      - front counters near 255 when a boundary and a late release delay the flush, item counters
        of every slot counting on every crossing, so also in the crossing of each flush and of the
        set change-over, open reads never above the block's own events and never waiting over 14
-       cycles, drain before the next boundary, HISTOGRAM shadowing
+       cycles, drain before the next boundary, HISTOGRAM shadowing; per-bunch TAV bins of items
+       firing on every crossing in every slot, every bin of every block
    * - ``top_count_orbit_errors``
      - one-orbit automatic blocks read after the ``closed_ready`` interrupt: an early pulse, a
        missing pulse, a re-lock at crossing 2,000 of the first orbit of a block, and a core reset in
        mid-block followed by a new configuration
      - 5 blocks read whole, 2 early pulses, 1 missing pulse, 1 re-lock, 12 factor pairs
      - every bin of a block whose first orbit was cut by a re-lock, no bin or count of the
-       segment before a core reset, ``irq`` from ``STATUS.closed_ready``
+       segment before a core reset, ``irq`` from ``STATUS.closed_ready``; the same for every
+       per-bunch TAV bin
    * - ``top_count_switch``
      - the prescale set switched at three boundaries while 16 items fire on every crossing, busy
        pulses of 1 to 4 cycles at every phase of the decision crossings of partitions 0 and 1,
        TAP, TBP, busy and veto channels
      - 4 blocks read whole, 3 PRESCALE swaps, 1,000 TBPs in each mode, 20 busy vetoes
-     - counts of prescaled items across a swap, busy counters and bins by the decision sample
+     - counts of prescaled items across a swap, busy counters and bins by the decision sample;
+       per-bunch TAV bins of every block across the prescale switches
    * - ``top_readout_backpressure``
      - one item per partition on random inputs, window 1 then 2, partitions 0 to 2 with readout
        busy and partition 3 without; ``TREADY`` random, then low for 300 to 3,000 cycles at a
@@ -458,7 +493,8 @@ Tests
        whole and compared, both correction factors (``sa_count_random_long``: seven blocks of 2 to
        10 orbits)
      - whole blocks read, boundaries
-     - counting with zero mismatches in the stand-alone build
+     - counting with zero mismatches in the stand-alone build, every per-bunch TAV bin of every
+       block included
    * - ``sa_slave``
      - slave mode behind an upstream processor over links of several cycles that obeys
        ``busy_out``, with its ECR and BCR; timing words, records, counters and ``busy_out``
@@ -607,9 +643,10 @@ Hot-item rule
 
 The hot-item scenarios are in ``dv/top/tb_hot_items.svh``. Most of them run on the central core at
 the layout size (64 items, 8 terms, four partitions, a 256-crossing orbit) from
-``dv/top/hot_central``, which registers these scenarios alone and keeps its build small. A short
-orbit lets a test reach windows, commits and boundaries in a few tens of thousands of cycles, and
-the rule is the same at every size. ``top_hot_trip`` runs the trip scenario at full size.
+``dv/top/hot_central``, which registers these scenarios and the per-bunch TAV ones alone and
+keeps its build small. A short orbit lets a test reach windows, commits and boundaries in a few
+tens of thousands of cycles, and the rule is the same at every size. ``top_hot_trip`` runs the
+trip scenario at full size.
 Every scenario writes all tables through the control port.
 
 Items fire on input 0, which is set on every crossing, or on periodic generator 0 (every seventh
@@ -740,6 +777,148 @@ unit tests of their units, against expectations computed from the specification.
        windows of 0 to 3 changed at block boundaries, L1As back to back and in overlapping windows,
        ``TREADY`` back-pressure, dropped records and a core reset under traffic
      - ``readout``, ``readout_768``, ``readout_256``
+
+Per-bunch TAV scenarios
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-bunch TAV scenarios are in ``dv/top/tb_bunch_tav.svh``, registered after the main block
+like the hot-item scenarios. Each is registered in the central and stand-alone builds at full size
+and in the layout-size build of ``dv/top/hot_central`` (64 items, a 256-crossing orbit, where a set
+is 8,192 beats), and the tests below run them where they fit. Port 0 is all ones, so an item on input 0 fires on every crossing, and no partition
+has dead-time, a bucket or a busy input, so every TAP is a TAV. Software holds every boundary with
+the release handshake. Every closed set is dumped and compared bin by bin with the model (see the
+per-bunch TAV counts), and the beats that no change-over can meet are also compared with the
+testbench's copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - size
+     - what it checks
+     - cover goals
+   * - ``top_tav_port``, ``sa_tav_port``, ``tav_port``
+     - central, stand-alone, layout
+     - in each slot an item on every crossing, one on a random generator and one prescaled, and
+       the first and last item pairs. Closed-set bursts while ``MON_STATUS.closed_ready`` is 0,
+       after reset and in the drain after a boundary; bursts from the last crossings of a pair
+       into the crossings at and above ORBIT, from crossing 4,095 into the next pair, from the
+       last pair into the pairs beyond the build (unmapped in the stand-alone and layout builds,
+       the counters again in the central build, where the address wraps at 2^25), and from
+       0xFFFFF8 and 0xFFFF00 into the region; other sizes and burst types and a refused write;
+       the same low 24 bits with bit 24 clear and set in every region; bursts of 256 beats with
+       ``RREADY`` high along a pair and across the end of a pair, whose beat rate is printed and
+       must stay within 1.1 cycles a beat; three bursts started 0 to 30 crossings before a
+       boundary, at full speed and with ``RREADY`` at 60 %, followed by bursts in the drain
+     - 5 sets dumped, bursts with OKAY and then SLVERR beats across a change-over, unmapped
+       crossings, pairs beyond the build (stand-alone and layout), bursts into the next pair
+   * - ``tav_every_item``, ``sa_tav_every_item``, ``top_tav_every_item``
+     - layout, stand-alone, central (long run)
+     - design review finding 20: every item fires on every crossing, in partitions without
+       dead-time, over automatic blocks of two orbits. Every bin of the dump equals the block's
+       orbit count and the model compares them all; the layout size reads each set whole through
+       the port, the full sizes the first and last pairs whole and one row
+     - ITEMS x ORBIT bins dumped per block, 3 blocks (layout), 1 block (full sizes)
+   * - ``tav_whole_sets``, ``top_tav_whole_sets``
+     - layout, central (long run)
+     - automatic blocks of two orbits; each closed set is read whole through the port at full
+       speed and compared beat by beat, ``LB_STATUS`` must show the waiting boundary and the
+       unreleased block, and only then is the block released. Three sets at the layout size, two
+       central sets of 1,824,768 beats each
+     - whole sets read, boundaries held by the release handshake
+
+Design review finding 21 is covered by the counting regressions (``top_count_random`` and
+``sa_count_random_long`` put boundaries every 2 to 10 orbits with ECRs), which compare every TAV
+bin of every block.
+
+Per-bunch TAV unit test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit test ``bunch_tav`` drives ``gctp_bunch_tav`` alone on the schedule of the microarchitecture
+note: the crossing number and block parity of event n in local crossing n, ``dec_valid`` and
+``dec_blk_first`` in crossing n + 2, and the TAV beats in phases 1 to 8 of crossing n + 3. Crossing
+numbers follow the flywheel and re-lock rules, so a re-lock shows from phase 1 of its crossing. An
+early or a missing orbit pulse that does not re-lock leaves the numbers alone, so at the unit it is
+an ordinary orbit. The testbench keeps its own count per block, item and crossing number, and reads
+the unit through its read port.
+
+The testbench also watches the bank writes on the ``bank_write`` net of the microarchitecture note.
+Slot s of event n may be written only in phase s + 4 of crossing n + 3 (phases 0 and 1 of crossing
+n + 4 for slots 6 and 7), only for an event numbered below ORBIT, and only in the banks of the
+event's set and slot parity. Any other write fails the test, so after a reset or a lock no bank is
+written before the first event's beats.
+
+Every read must be answered exactly 3 cycles after it is issued, and ``tav_closed_ready`` is
+compared in every cycle: low from a reset to the first change-over and in the cycle after each
+change-over (phase 1 of crossing n0 + 3 for a block's first event n0), high otherwise. A read
+issued while ``tav_closed_ready`` is high must return the block that is closed in its cycle, also
+when the change-over comes before its answer (reads issued in phases 8, 9 and 0 just before it).
+A read in the cycle after a change-over is checked for its answer cycle alone. Before the first
+change-over after a reset every bin must read zero.
+
+After each change-over the testbench reads every bin of the closed set, a pair at a time along its
+crossings, with two reads at or above ORBIT after each pair, and holds the next boundary until it is
+done. It reads in every cycle from crossing n0 to n0 + 4, and random pairs and crossings at other
+times while counting runs. The blocks follow plans, in an order drawn from the seed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - plan
+     - what it checks
+   * - every TAV
+     - every item's TAV on every event for whole orbits, every bin compared (design review finding
+       20). The testbench also checks that its own bins hold one count per orbit
+   * - random density
+     - TAVs at 10, 50 or 90 %, or a mix per item from none to every event
+   * - sparse
+     - TAVs at 0.01, 0.1 or 1 %
+   * - edges
+     - TAVs on the first and last events of the block alone, so a count in the wrong set shows in
+       the rows of the boundary. Half of the other boundaries also get every TAV on both events
+   * - repeat
+     - a re-lock on flywheel number 1 just after the boundary and once more later in the block, so
+       crossing 0 comes twice in a row and its second visit reads the words of the first
+   * - skip
+     - a re-lock in the first orbit of the block, so the rest of that orbit's rows are first
+       visited in the second orbit, over the bins of the block two boundaries earlier
+   * - short
+     - re-locks every 2 to ORBIT/2 crossings, and the next block starts on a re-lock crossing, so
+       the rows past the re-lock number are never visited and must read zero. The timing generator
+       never ends a block this way, since a boundary always follows crossing ORBIT - 1, so no
+       top-level test can reach such a row
+   * - core reset
+     - 1 to 6 cycles of reset in mid-traffic with reads in flight, which get no answer, and a read
+       in the first cycle after it. Up to 12 cycles pass before the phase locks and 1 to 4
+       non-event crossings, numbered at random up to 4,095, before the crossing locks. Both sets
+       read zero, and counting resumes in block 0
+
+Non-event crossings carry zero TAV beats, as the veto unit sends them. The DUT starts from a random
+state of the seed, so its RAMs hold random words before the first visit of each row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - sizes
+     - seeds
+     - CPU per seed
+   * - ``bunch_tav``
+     - 64 items on a 256-crossing orbit (two rounds of plans, about 16 blocks) and the formal size, 16
+       items on a 12-crossing orbit with two bins per word (12 rounds, about 85 blocks), side by side
+     - 1 to 3, long run 4 to 8
+     - 1 to 2 s
+   * - ``bunch_tav_full``
+     - 1,024 items on a 3,564-crossing orbit: a whole orbit of every TAV, then a random block. A
+       whole set takes 1.8 million reads, so each closed set is read along 8 item pairs (the first,
+       the last and 6 at random) and across all pairs at 8 crossings (0, ORBIT - 1 and 6 at random)
+     - long run 1
+     - 16 s, about 90 s with its build
+   * - ``bunch_tav_items96``
+     - 96 items on a 20-crossing orbit, the one size here whose read port can name item pairs at or
+       above ITEMS/2 (48 to 63), which must read zero
+     - long run 1, 2
+     - 1 s
 
 Coverage
 --------
@@ -940,7 +1119,7 @@ and the tag check out of the proofs. The properties are the assertions of the bo
 follows one free item, one free event and one free bit of the trigger type, which stand for all of
 them. Each task proves its own assertions together with the environment checks, and cut points free
 the stages it does not look at, which only adds behaviour. For the same reason both harnesses read
-the readout, counter, histogram and monitor units as black boxes with free outputs. The trigger path
+the readout, counter, histogram, per-bunch TAV and monitor units as black boxes with free outputs. The trigger path
 sees them only through readout busy and the counter drain, which every task frees anyway. Where a
 task takes another task's assertions as assumptions, the table names the task that proves them, and
 no chain of assumptions comes back to itself.
@@ -1037,6 +1216,14 @@ Properties
      - ``hot mask_latched``
      - k-induction (yices)
      - unbounded, induction length 3
+   * - every TAV of an event counted in exactly one per-bunch bin, of its block's set, and a
+       closed-set read returns the block's count
+     - ``a_tav_write_conserves``, ``a_tav_closed_read``, ``a_tav_rd_latency``,
+       ``a_tav_closed_ready``, and in the simulator ``a_tav_rd_unasked``, with the invariants of
+       ``formal/bunch_tav``
+     - ``bunch_tav prove``, ``bunch_tav cover``
+     - k-induction (yices)
+     - unbounded, induction length 2, cover at 70 cycles
 
 Dead-time and buckets by induction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1082,6 +1269,49 @@ the proof it covers the dead-time and bucket limits 1 to 4, and in the simulator
 the other limits the word of an event carries the decided L1A (``a_p5_tw_event``), which
 ``a_p2_bucket_picked`` covers.
 
+Per-bunch TAV counts by induction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-bunch TAV unit has a harness of its own (``formal/bunch_tav``) at 16 items and a
+12-crossing orbit. It drives the unit's inputs as the design notes give them (section "Per-bunch TAV
+unit"), and the proof holds for every input sequence of that form:
+
+- the unit is reset in the first cycle and at free times after it, and the phase is locked and runs
+  from 0 after each reset;
+- every crossing is an event or not by a free choice, and an event starts a block by a free choice,
+  so gaps of any length (the crossing lock, a re-lock) and blocks of any length, down to one event,
+  are covered; the block parity changes exactly at a block's first event and is 0 after reset;
+- the crossing number of every crossing is free below ORBIT, which covers early and missing orbit
+  pulses and re-locks that repeat or skip numbers;
+- the crossing number and parity of event c are given in phase 9 of local crossing c and its event
+  flags in phase 9 of crossing c+2, with free values in the other phases, and its TAV beats come in
+  phases 1 to 8 of crossing c+3 with bits that are free in every cycle, also for a crossing that is
+  not an event;
+- closed-set reads come at free times with a free item pair and crossing number.
+
+One free item and one free crossing number stand for every bin. The harness keeps a ghost count of
+that bin for the latest block of each parity from the inputs alone. It starts from zero in phase 0
+of local crossing n0+3, when the first event n0 of the block reaches the TAV stream, and counts
+every TAV beat of an event with that crossing number. ``a_tav_write_conserves`` asserts that every
+word the unit writes at the bin's address, as the bank-write nets of the design notes show it,
+holds the ghost count of the written set's block, so a TAV written to another bin or to the other
+set, a lost TAV and a stale start all fail it. ``a_tav_closed_read`` asserts that a read of the bin
+returns the ghost count of the closed block whenever ``tav_closed_ready`` stays high from the
+request to the answer, ``a_tav_rd_latency`` that every read and nothing else is answered exactly
+three cycles later (two assertions in the simulator, with ``a_tav_rd_unasked``), and ``a_tav_closed_ready`` that the closed set is ready from the first change-over on, except in the
+cycle after each change-over. The free crossing number may be at or above ORBIT, where nothing
+counts and every read must return zero.
+
+The banks are replaced by a model that keeps the bin's word exactly and reads free values from
+every other word, which only adds behaviour. Invariants tie the written flags, the event and beat
+stages, the bin's word in each set and the read pipeline to the ghost counts, and with them the
+task closes by k-induction of two cycles. They name the unit's registers and hold for one word group
+per slot, which is the formal size. The cover task reaches a checked read of a closed count of two
+at step 67. The two tasks took 17 and 22 CPU seconds in a run of ``make formal`` for them alone. The harness assumes the input contract and does not prove that the timing and veto
+units keep it in the core. The bound checker ``gctp_bunch_tav_props_chk`` asserts the same
+properties for every bin at once, against a reference of every bin of both sets, in every top-level
+test and in ``core_formal_reach``.
+
 Bounded and not proven
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1097,6 +1327,8 @@ Bounded and not proven
   runs only for the deliberate test bugs.
 - ``hot mask_search`` is a bounded search of ``a_hot_mask_latched`` to 200 cycles, for the
   deliberate test bug hot3 only: the induction's base case of 8 cycles never reaches a decision.
+- ``bunch_tav bmc`` is a bounded search of the per-bunch TAV assertions, without the invariants, to
+  60 cycles, for the deliberate test bugs tav1 and tav2 only.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1197,6 +1429,22 @@ check does not count.
      - counterexample in frame 146
      - ``hot_windows``
      - ``a_hot_mask_latched`` fails, seed 1
+   * - tav1
+     - a TAV reaches exactly one bin of its block's set (``a_tav_write_conserves``)
+     - a first visit of a row adds to the bank's stale output instead of zero
+       (``gctp_bunch_tav.v``)
+     - ``bunch_tav bmc``
+     - counterexample in frame 46
+     - ``tav_every_item``
+     - ``a_tav_write_conserves`` fails, seed 1
+   * - tav2
+     - a TAV counts in the set of its own block (``a_tav_write_conserves``)
+     - an event takes the set of the event after it, so the last event of a block counts in the
+       next block's set (``gctp_bunch_tav.v``)
+     - ``bunch_tav bmc``
+     - counterexample in frame 46
+     - ``core_formal_reach``
+     - ``a_tav_write_conserves`` fails, seed 1
 
 Rows p2 and p2b do not meet the rule. A dead-time or bucket that is not zero first reaches the
 veto unit at the block boundary after the first 12-crossing orbit, so the shortest counterexample
@@ -1233,6 +1481,8 @@ Where the specification leaves a choice, the model takes these readings:
 - A block never ends inside an orbit, so every closed block visits every bin at least once. The
   zero of an unvisited bin can therefore not be seen at the top level. What the tests check is that a
   bin first visited late in a block (after a re-lock or a core reset) holds only this block's counts.
+  The same holds for the rows of the per-bunch TAV counts: a row that no event visited cannot be
+  read at the top level, so the counting tests read a row where no TAV was counted instead.
 - The set changeover and the start of the drain fall anywhere in local crossing n0 + 3, and the
   drain ends anywhere up to 240 crossings later. The record is queued within a crossing before and
   three after the boundary, and the closed set is not ready from then until the drain ends. So a

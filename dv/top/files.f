@@ -33,4 +33,5 @@ dv/top/gctp_tb_serializers.sv
 dv/top/gctp_tb_axil.sv
 dv/top/gctp_tb_monitor_port.sv
 dv/top/gctp_tb_records.sv
+dv/top/gctp_tb_tav_monitor.sv
 dv/top/tb.sv

@@ -2,7 +2,7 @@ module gctp_tb_monitor_port (
     input  logic        clk,
     input  logic        rst_n,
     output logic [ 3:0] awid,
-    output logic [23:0] awaddr,
+    output logic [24:0] awaddr,
     output logic [ 7:0] awlen,
     output logic [ 2:0] awsize,
     output logic [ 1:0] awburst,
@@ -18,7 +18,7 @@ module gctp_tb_monitor_port (
     input  logic        bvalid,
     output logic        bready,
     output logic [ 3:0] arid,
-    output logic [23:0] araddr,
+    output logic [24:0] araddr,
     output logic [ 7:0] arlen,
     output logic [ 2:0] arsize,
     output logic [ 1:0] arburst,
@@ -34,17 +34,19 @@ module gctp_tb_monitor_port (
   import gctp_tb_pkg::*;
 
   localparam int Timeout = 20000;
-  localparam logic [23:0] Closed = 24'h000000;
-  localparam logic [23:0] Open = 24'h010000;
-  localparam logic [23:0] Records = 24'h020000;
-  localparam logic [23:0] Hist = 24'h100000;
-  localparam logic [23:0] Packed = 24'h200000;
+  localparam logic [24:0] Closed = 25'h000000;
+  localparam logic [24:0] Open = 25'h010000;
+  localparam logic [24:0] Records = 25'h020000;
+  localparam logic [24:0] Hist = 25'h100000;
+  localparam logic [24:0] Packed = 25'h200000;
+  localparam logic [24:0] Tav = 25'h1000000;
 
   // SETTINGS
   bit enabled;  // background traffic
   bit background_records = 1;  // background bursts may remove block records
   int background_gap_min = 500;
   int background_gap_max = 3000;
+  bit background_tav;  // background bursts also in the per-bunch TAV region
   int rready_percent = 75;
   int arvalid_delay_max = 3;
 
@@ -52,6 +54,8 @@ module gctp_tb_monitor_port (
   logic [63:0] last_data[$];
   logic [1:0] last_resp[$];
   int last_wait;  // longest wait of a beat for RVALID, from the address or the previous beat
+  longint last_accepted;  // address handshake
+  longint last_done;  // handshake of the last beat
 
   int bursts_checked;
   int beats_read;
@@ -86,7 +90,7 @@ module gctp_tb_monitor_port (
   // READ BURSTS
   // Every beat goes to out.log as MRB <first RVALID> <handshake> <address> <RRESP> <RDATA>,
   // after a line MAR <cycle> <ARID> <ARADDR> <ARLEN> <ARSIZE> <ARBURST> for the address.
-  task automatic read_burst(input logic [23:0] addr, input int len, input logic [3:0] id,
+  task automatic read_burst(input logic [24:0] addr, input int len, input logic [3:0] id,
                             input logic [2:0] size = 3'd3, input logic [1:0] burst = 2'b01);
     int n, beat, waited;
     longint accepted, last, seen_at;
@@ -114,14 +118,15 @@ module gctp_tb_monitor_port (
       end
       if (rvalid === 1'b1) tb_error("RVALID before the monitoring read address was taken");
       if (++n > Timeout) begin
-        tb_error($sformatf("monitoring read of %06h not accepted", addr));
+        tb_error($sformatf("monitoring read of %07h not accepted", addr));
         read_abort();
         return;
       end
     end while (!(arvalid && arready === 1'b1));
     arvalid <= 0;
     accepted = cycle;
-    $fdisplay(out_fd, "MAR %0d %h %06h %0d %0d %0d", cycle, id, addr, len, size, burst);
+    last_accepted = cycle;
+    $fdisplay(out_fd, "MAR %0d %h %07h %0d %0d %0d", cycle, id, addr, len, size, burst);
     last = accepted;
     beat = 0;
     seen = 0;
@@ -141,10 +146,10 @@ module gctp_tb_monitor_port (
         waited = int'(cycle - last);
         if (waited > last_wait) last_wait = waited;
       end else if (rvalid !== 1'b1 && seen) begin
-        tb_error($sformatf("RVALID dropped before RREADY on beat %0d of %06h", beat, addr));
+        tb_error($sformatf("RVALID dropped before RREADY on beat %0d of %07h", beat, addr));
         seen = 0;
       end else if (seen && (rdata !== held_data || rresp !== held_resp)) begin
-        tb_error($sformatf("RDATA or RRESP changed while RVALID held, beat %0d of %06h", beat, addr
+        tb_error($sformatf("RDATA or RRESP changed while RVALID held, beat %0d of %07h", beat, addr
                  ));
       end
       if (rvalid === 1'b1 && rready) begin
@@ -152,14 +157,14 @@ module gctp_tb_monitor_port (
         if (rlast !== (beat == len))
           tb_error($sformatf("RLAST %b on beat %0d of %0d", rlast, beat, len + 1));
         if ($isunknown(rdata))
-          $fdisplay(out_fd, "MRB %0d %0d %06h %0d x", seen_at, cycle, 24'(addr + 8 * beat), rresp);
+          $fdisplay(out_fd, "MRB %0d %0d %07h %0d x", seen_at, cycle, 25'(addr + 8 * beat), rresp);
         else
           $fdisplay(
               out_fd,
-              "MRB %0d %0d %06h %0d %016h",
+              "MRB %0d %0d %07h %0d %016h",
               seen_at,
               cycle,
-              24'(addr + 8 * beat),
+              25'(addr + 8 * beat),
               rresp,
               rdata
           );
@@ -167,19 +172,20 @@ module gctp_tb_monitor_port (
         last_resp.push_back(rresp);
         beats_read++;
         last = cycle;
+        last_done = cycle;
         seen = 0;
         n = 0;
         if (beat++ == len) break;
       end
       if (++n > Timeout) begin
-        tb_error($sformatf("monitoring read data of %06h missing after beat %0d", addr, beat));
+        tb_error($sformatf("monitoring read data of %07h missing after beat %0d", addr, beat));
         read_abort();
         return;
       end
     end
     rready <= 0;
     @(posedge clk);
-    if (rvalid === 1'b1) tb_error($sformatf("RVALID after the last beat of %06h", addr));
+    if (rvalid === 1'b1) tb_error($sformatf("RVALID after the last beat of %07h", addr));
     bursts_checked++;
     read_locked = 0;
   endtask
@@ -192,7 +198,7 @@ module gctp_tb_monitor_port (
   endtask
 
   // Reads `beats` beats from `addr` in bursts of random length and returns the data.
-  task automatic read_range(input logic [23:0] addr, input int beats, ref logic [63:0] data[$],
+  task automatic read_range(input logic [24:0] addr, input int beats, ref logic [63:0] data[$],
                             input int longest = 256);
     data.delete();
     while (beats > 0) begin
@@ -201,7 +207,7 @@ module gctp_tb_monitor_port (
       if (coin(30)) len = $urandom_range(len, 1);
       read_burst(addr, len - 1, 4'($urandom()));
       foreach (last_data[n]) data.push_back(last_data[n]);
-      addr += 24'(8 * len);
+      addr += 25'(8 * len);
       beats -= len;
     end
   endtask
@@ -209,7 +215,7 @@ module gctp_tb_monitor_port (
   // WRITE BURSTS
   // Every write is refused; the answer goes to out.log as MW <cycle> <BVALID> <AWID> <AWADDR>
   // <AWLEN> <BRESP>.
-  task automatic write_burst(logic [23:0] addr, int len, logic [3:0] id);
+  task automatic write_burst(logic [24:0] addr, int len, logic [3:0] id);
     int n, beat;
     bit aw_done;
     longint accepted, answered;
@@ -252,7 +258,7 @@ module gctp_tb_monitor_port (
       end
       if (aw_done && beat > len) break;
       if (++n > Timeout) begin
-        tb_error($sformatf("monitoring write to %06h not accepted", addr));
+        tb_error($sformatf("monitoring write to %07h not accepted", addr));
         write_abort();
         return;
       end
@@ -266,14 +272,14 @@ module gctp_tb_monitor_port (
         return;
       end
       if (++n > Timeout) begin
-        tb_error($sformatf("no monitoring write response for %06h", addr));
+        tb_error($sformatf("no monitoring write response for %07h", addr));
         write_abort();
         return;
       end
     end while (!(bvalid === 1'b1 && bready));
     answered = cycle;
     if (bid !== id) tb_error($sformatf("BID %0h, expected %0h", bid, id));
-    $fdisplay(out_fd, "MW %0d %0d %h %06h %0d %0d", accepted, answered, id, addr, len, bresp);
+    $fdisplay(out_fd, "MW %0d %0d %h %07h %0d %0d", accepted, answered, id, addr, len, bresp);
     bready <= 0;
     bursts_checked++;
     write_locked = 0;
@@ -295,24 +301,34 @@ module gctp_tb_monitor_port (
   end
 
   // BACKGROUND TRAFFIC
-  function automatic logic [23:0] random_address();
+  // Item pairs and crossings run past the mapped ones, and some bursts start just below the region.
+  function automatic logic [24:0] random_tav_address();
+    int pair, bin;
+    pair = $urandom_range((ITEMS / 2 + 1 < 511) ? ITEMS / 2 + 1 : 511, 0);
+    bin  = coin(80) ? $urandom_range(ORBIT - 1, 0) : $urandom_range(4095, ORBIT - 40);
+    if (coin(5)) return Tav - 25'(8 * $urandom_range(40, 1));
+    return Tav + 25'(8 * (4096 * pair + bin));
+  endfunction
+
+  function automatic logic [24:0] random_address();
+    if (background_tav && coin(25)) return random_tav_address();
     case ($urandom_range(
         11, 0
     ))
-      0, 1: return Closed + 24'(8 * $urandom_range(3599, 0));
-      2, 3: return Open + 24'(8 * $urandom_range(3599, 0));
-      4: return background_records ? Records + 24'(8 * $urandom_range(1, 0)) : Open;
-      5: return Hist + 24'(8 * $urandom_range(24 * ORBIT + 40, 0));
-      6, 7: return Packed + 24'(8 * $urandom_range(12 * ORBIT + 40, 0));
-      8: return Records + 24'(8 * $urandom_range(300, 2));  // unmapped above the records
-      9: return Packed - 24'(8 * $urandom_range(200, 1));
-      10: return 24'h300000 + 24'(8 * $urandom_range(1000, 0));
-      default: return Closed + 24'(8 * $urandom_range(3568 + 200, 3400));
+      0, 1: return Closed + 25'(8 * $urandom_range(3599, 0));
+      2, 3: return Open + 25'(8 * $urandom_range(3599, 0));
+      4: return background_records ? Records + 25'(8 * $urandom_range(1, 0)) : Open;
+      5: return Hist + 25'(8 * $urandom_range(24 * ORBIT + 40, 0));
+      6, 7: return Packed + 25'(8 * $urandom_range(12 * ORBIT + 40, 0));
+      8: return Records + 25'(8 * $urandom_range(300, 2));  // unmapped above the records
+      9: return Packed - 25'(8 * $urandom_range(200, 1));
+      10: return 25'h300000 + 25'(8 * $urandom_range(1000, 0));
+      default: return Closed + 25'(8 * $urandom_range(3568 + 200, 3400));
     endcase
   endfunction
 
   task automatic background_read();
-    logic [23:0] addr;
+    logic [24:0] addr;
     logic [2:0] size;
     logic [1:0] burst;
     int len;

@@ -117,7 +117,7 @@ module tb;
   logic [1:0] s_axil_bresp, s_axil_rresp;
   logic s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready, s_axil_rvalid, s_axil_rready;
   logic [3:0] s_axi_awid, s_axi_bid, s_axi_arid, s_axi_rid;
-  logic [23:0] s_axi_awaddr, s_axi_araddr;
+  logic [24:0] s_axi_awaddr, s_axi_araddr;
   logic [7:0] s_axi_awlen, s_axi_arlen, s_axi_wstrb;
   logic [2:0] s_axi_awsize, s_axi_arsize;
   logic [1:0] s_axi_awburst, s_axi_arburst, s_axi_bresp, s_axi_rresp;
@@ -157,6 +157,9 @@ module tb;
   `define GCTP_TB_TOP gctp_central
   `define GCTP_TB_CORE_PATH dut.u_core
 `endif
+
+  // The monitor that the per-bunch TAV unit's bind holds
+`define GCTP_TB_TAV `GCTP_TB_CORE_PATH.u_bunch_tav.u_tb_tav_monitor
 
 `ifdef GCTP_PNR_BUILD
 `ifndef GCTP_STANDALONE
@@ -383,11 +386,11 @@ module tb;
       u_axil.write_and_read(addr, data, seen);
     endtask
 
-    task read_burst(input logic [23:0] addr, input int len, input logic [3:0] id);
+    task read_burst(input logic [24:0] addr, input int len, input logic [3:0] id);
       u_monitor.read_burst(addr, len, id);
     endtask
 
-    task read_range(input logic [23:0] addr, input int beats, ref logic [63:0] data[$]);
+    task read_range(input logic [24:0] addr, input int beats, ref logic [63:0] data[$]);
       u_monitor.read_range(addr, beats, data);
     endtask
   endclass
@@ -993,4 +996,5 @@ module tb;
   // from stays that of the scenarios above.
   `include "tb_hot_items.svh"
   `include "tb_hot_random.svh"
+  `include "tb_bunch_tav.svh"
 endmodule

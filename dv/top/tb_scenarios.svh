@@ -808,11 +808,11 @@ endtask
 // COUNTING AND MONITORING
 localparam int Counters = 3568;
 localparam int Channels = 48;
-localparam logic [23:0] MonClosed = 24'h000000;
-localparam logic [23:0] MonOpen = 24'h010000;
-localparam logic [23:0] MonRecords = 24'h020000;
-localparam logic [23:0] MonHist = 24'h100000;
-localparam logic [23:0] MonPacked = 24'h200000;
+localparam logic [24:0] MonClosed = 25'h000000;
+localparam logic [24:0] MonOpen = 25'h010000;
+localparam logic [24:0] MonRecords = 25'h020000;
+localparam logic [24:0] MonHist = 25'h100000;
+localparam logic [24:0] MonPacked = 25'h200000;
 localparam int HistOff = 0;
 localparam int HistTbp = 1;
 localparam int HistTap = 2;
@@ -888,11 +888,144 @@ task automatic wait_boundary(int max_orbits);
   last_lb_number = value;
 endtask
 
+// PER-BUNCH TAV COUNTS
+localparam logic [24:0] MonTav = 25'h1000000;
+localparam int TavPairs = ITEMS / 2;
+
+longint unsigned tav_sums[ITEMS];  // each item's sum over the bins of the last dump
+bit tav_row_counted[ORBIT];  // rows of the last dump with a count
+int tav_lines;
+bit tav_dumped;  // the last dump belongs to the closed set that software reads next
+longint tav_dump_changeover;
+int tav_dumps;
+bit tav_reads;  // the counting tests also read item pairs and a row of every closed set
+bit tav_row_read;
+int tav_beats_checked;
+
+function automatic logic [24:0] tav_address(int pair, int bin);
+  return MonTav + 25'(8 * (4096 * pair + bin));
+endfunction
+
+// The closed set as the monitor bound into the unit rebuilt it from the bank writes, logged as
+// TVD and TVE lines. A netlist has no such nets.
+task automatic tav_dump();
+`ifndef GCTP_NETLIST
+  `GCTP_TB_TAV.dump(tav_sums, tav_row_counted, tav_lines);
+  tav_dump_changeover = `GCTP_TB_TAV.changeover;
+  tav_dumped = 1;
+  tav_dumps++;
+`endif
+endtask
+
+// The closed set has not changed since the last dump.
+function automatic bit tav_same_set();
+`ifndef GCTP_NETLIST
+  return tav_dumped && `GCTP_TB_TAV.changeover == tav_dump_changeover;
+`else
+  return 0;
+`endif
+endfunction
+
+// Compares the beats of the last burst from `addr` that fall in the region with the monitor's
+// copy of the closed set: the bins of a mapped beat, SLVERR and zero for an unmapped one. Only for
+// bursts that no change-over can meet.
+task automatic tav_check_last_burst(logic [24:0] addr);
+`ifndef GCTP_NETLIST
+  int set;
+  set = `GCTP_TB_TAV.closed_set();
+  foreach (u_monitor.last_data[n]) begin
+    logic [24:0] beat;
+    logic [63:0] expected;
+    logic [ 1:0] response;
+    int word;
+    beat = addr + 25'(8 * n);
+    if (beat < MonTav) continue;
+    word = int'(beat - MonTav) / 8;
+    response = (word / 4096 < TavPairs && word % 4096 < ORBIT) ? 2'b00 : 2'b10;
+    expected = (response == 2'b00) ? `GCTP_TB_TAV.pair_value(set, word / 4096, word % 4096) : '0;
+    tav_beats_checked++;
+    if (u_monitor.last_data[n] !== expected || u_monitor.last_resp[n] !== response)
+      tb_error($sformatf("TAV beat at %07h reads %016h with RRESP %0d, expected %016h with %0d",
+                         beat, u_monitor.last_data[n], u_monitor.last_resp[n], expected,
+                         response));
+  end
+`endif
+endtask
+
+// Reads `beats` beats from `addr` in bursts of up to 256 beats, some shorter.
+task automatic tav_read_range(logic [24:0] addr, int beats, bit check);
+  while (beats > 0) begin
+    int len;
+    len = (beats < 256) ? beats : 256;
+    if ($urandom_range(9, 0) < 3) len = $urandom_range(len, 1);
+    host.read_burst(addr, len - 1, 4'($urandom()));
+    if (check) tav_check_last_burst(addr);
+    addr += 25'(8 * len);
+    beats -= len;
+  end
+endtask
+
+// One crossing of every item pair, a beat per burst. A row that no TAV reached is taken when
+// there is one.
+task automatic tav_read_row();
+  int rows[$];
+  int bin;
+  for (int b = 0; b < ORBIT; b++) if (!tav_row_counted[b]) rows.push_back(b);
+  bin = (rows.size() > 0) ? rows[$urandom_range(rows.size() - 1, 0)] : $urandom_range(ORBIT - 1, 0);
+  $display("testbench: TAV row %0d read through the port (%0d rows without a count)", bin,
+           rows.size());
+  for (int c = 0; c < TavPairs; c++) begin
+    host.read_burst(tav_address(c, bin), 0, 4'($urandom()));
+    tav_check_last_burst(tav_address(c, bin));
+  end
+endtask
+
+// Each item's bins of the last dump against its TAV counter in the closed set.
+task automatic tav_check_sums();
+  for (int i = 0; i < ITEMS; i++)
+    if (tav_sums[i] != closed_counts[2048+i])
+      tb_error($sformatf("item %0d: the TAV bins of the closed set add up to %0d, its counter %0d",
+                         i, tav_sums[i], closed_counts[2048+i]));
+endtask
+
+// After a dump, in the same closed set: the sums against the counters, one pair that counted read
+// whole along the crossings, a burst of a pair that did not, and once per run a row.
+task automatic tav_closed_reads();
+  int fired[$], quiet[$];
+  int pair, last_fired;
+  if (!tav_same_set()) return;
+  tav_check_sums();
+  last_fired = -1;
+  for (int c = 0; c < TavPairs; c++) begin
+    if (tav_sums[2*c] != 0 || tav_sums[2*c+1] != 0) begin
+      fired.push_back(c);
+      last_fired = c;
+    end else begin
+      quiet.push_back(c);
+    end
+  end
+  if (fired.size() > 0) begin
+    pair = fired[$urandom_range(fired.size() - 1, 0)];
+    tav_read_range(tav_address(pair, 0), ORBIT, 1);
+  end
+  if (quiet.size() > 0) begin
+    pair = quiet[$urandom_range(quiet.size() - 1, 0)];
+    if (last_fired + 1 < TavPairs && $urandom_range(1, 0) == 0) pair = last_fired + 1;
+    tav_read_range(tav_address(pair, $urandom_range(ORBIT - 256, 0)), 256, 1);
+  end
+  if (!tav_row_read && fired.size() > 0) begin
+    tav_read_row();
+    tav_row_read = 1;
+  end
+  tav_dumped = 0;
+endtask
+
 // Waits for the drain of the set that closed at the boundary just seen. The changeover comes
 // three crossings after the boundary, so a ready bit seen before it belongs to the block before.
 task automatic wait_closed_ready();
   logic [31:0] value;
   longint start;
+  tav_dumped = 0;
   wait_cycles(60);
   start = cycle;
   if (closed_irq) begin
@@ -906,6 +1039,7 @@ task automatic wait_closed_ready();
     end while (!value[0] && cycle - start < 300 * 10);
   end
   if (!value[0]) $display("testbench: MON_STATUS.closed_ready still 0 at cycle %0d", cycle);
+  else tav_dump();
 endtask
 
 task automatic read_closed_counters();
@@ -951,6 +1085,7 @@ task automatic read_closed_block(bit full_bins, bit release_block = 1);
   logic [63:0] data[$];
   logic [31:0] number, orbits, status;
   read_closed_counters();
+  if (tav_reads) tav_closed_reads();
   read_packed_histogram();
   if (full_bins) host.read_range(MonHist, 24 * ORBIT, data);
   host.read_burst(MonRecords, 1, 4'($urandom()));
@@ -1006,6 +1141,8 @@ task automatic count_setup(int gap_min = 300, int gap_max = 2000);
   u_monitor.background_records = 0;
   u_monitor.background_gap_min = gap_min;
   u_monitor.background_gap_max = gap_max;
+  u_monitor.background_tav = 1;
+  tav_reads = 1;
   for (int c = 0; c < Channels; c++) hist_sel[c] = 0;
   for (int q = 0; q < PARTS; q++) lumi_item[q] = -1;
 endtask

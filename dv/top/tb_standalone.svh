@@ -196,6 +196,8 @@ task automatic sa_count_setup();
   u_monitor.background_records = 0;
   u_monitor.background_gap_min = 200;
   u_monitor.background_gap_max = 1500;
+  u_monitor.background_tav = 1;
+  tav_reads = 1;
   for (int c = 0; c < Channels; c++) hist_sel[c] = 0;
   for (int q = 0; q < PARTS; q++) lumi_item[q] = -1;
 endtask

@@ -36,5 +36,6 @@ dv/top/gctp_tb_serializers.sv
 dv/top/gctp_tb_axil.sv
 dv/top/gctp_tb_monitor_port.sv
 dv/top/gctp_tb_records.sv
+dv/top/gctp_tb_tav_monitor.sv
 dv/top/gctp_tb_upstream.sv
 dv/top/tb.sv
