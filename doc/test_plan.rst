@@ -1068,6 +1068,34 @@ counts every cover property over all runs of the list, and it gives every count.
      - ``c_write_answer_at_bound``
      - a ``HOT_FLAG`` write is answered at its bound, 4 cycles after ``host_valid``
      - ``hot_items``
+   * - ``gctp_bunch_tav_chk``
+     - ``c_first_visit``
+     - a row's first visit in a block writes its words without a read
+     - ``bunch_tav``
+   * - ``gctp_bunch_tav_chk``
+     - ``c_later_visit_all_set``
+     - a later visit of a row with every item's TAV set reads and writes every word
+     - ``bunch_tav``
+   * - ``gctp_bunch_tav_chk``
+     - ``c_read_while_counting``
+     - a closed-set read in a cycle in which counting uses the open set
+     - ``bunch_tav``
+   * - ``gctp_bunch_tav_chk``
+     - ``c_repeat_row``
+     - the same row visited on two consecutive crossings, after a re-lock
+     - ``bunch_tav``
+   * - ``gctp_mon_axi_chk``
+     - ``c_tav_back_to_back``
+     - per-bunch TAV beats taken in consecutive cycles
+     - ``tav_port``
+   * - ``gctp_mon_axi_chk``
+     - ``c_tav_unmapped``
+     - an unmapped beat of the per-bunch TAV region followed by a mapped one
+     - ``tav_port``
+   * - ``gctp_mon_axi_tav_chk``
+     - ``c_entries_full``
+     - every entry of the TAV reader's buffer held
+     - ``tav_port``
 
 A goal that is not reached fails the target unless the table below lists it, as
 ``SCENARIO.GOAL`` or ``CHECKER.LABEL``, with the reason it cannot be reached in CI.
@@ -1452,6 +1480,92 @@ is about 170 cycles long, and the bounded search did not get there within the ti
 either bug the induction of ``core p2_stages`` fails on the stage invariant that the bug breaks, so
 the unbounded proof does not pass, and the simulator fails on the row's assertion and on
 ``a_p2_word_rules``.
+
+Mutants
+-------
+
+The mutant rows of the per-bunch TAV counts were drawn with the draw limited to
+``gctp_bunch_tav.v``, ``gctp_bunch_tav_group.v`` and ``gctp_mon_axi_tav.v``, 14 rows from m057 to
+m070, seven of them in control logic. Row m062 (the answer buffer of the port's reader sized
+``LATENCY - 3``) left the table because a buffer of no entries does not build. Each remaining row
+runs the shortest registered test that kills it, and a row that no test can kill carries an
+equivalence job in ``dv/mutants/equivalence``. The jobs run at 16 items and a 12-crossing orbit
+unless the table says otherwise, with the unit's bank RAMs as black boxes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - outcome
+   * - m057
+     - ``gctp_bunch_tav.v`` 242
+     - add-stage address reset to all ones
+     - proved equivalent: the address is read only in the cycle after a valid read stage, which
+       loads it
+   * - m058
+     - ``gctp_mon_axi_tav.v`` 82
+     - read-ahead beat count reset to 1
+     - proved equivalent: the read-ahead is idle after reset, and every address handshake loads the
+       count
+   * - m059
+     - ``gctp_mon_axi_tav.v`` 81
+     - read-ahead beat address reset to all ones
+     - survives ``tav_port``, ``tav_every_item`` and ``tav_whole_sets``, and is not proved. It
+       is equivalent for the reason of m058, but the proof must carry the equality of the two
+       22-bit addresses through their increment. PDR did not end on the first partition that
+       reads the address within 1,500 s, and took 230 s with both sides started from their reset
+       states instead of unknown values, more than the mutant run can spend on one of several
+       such partitions, so no job is kept
+   * - m060
+     - ``gctp_bunch_tav.v`` 300
+     - host read without ``tav_closed_ready`` or the range check
+     - killed by ``bunch_tav``, seed 1 (``a_host_reads_closed``)
+   * - m061
+     - ``gctp_bunch_tav.v`` 140
+     - beat count flag reset to 1
+     - killed by ``bunch_tav``, seed 1: the beats of the crossing of the phase lock are written,
+       which the bank-write check catches
+   * - m063
+     - ``gctp_bunch_tav.v`` 202
+     - capture also when the read stage is idle after a first visit
+     - proved equivalent: the sum takes a captured word only after a valid read stage, whose
+       capture both sides share
+   * - m064
+     - ``gctp_bunch_tav.v`` 161
+     - ``tav_closed_ready`` reset to 1
+     - killed by ``bunch_tav``, seed 1
+   * - m065
+     - ``gctp_mon_axi_tav.v`` 87
+     - read-ahead start inverted
+     - killed by ``tav_port``, seed 1 (reader assertion)
+   * - m066
+     - ``gctp_bunch_tav.v`` 292
+     - half-word select built only for more than three bins a word
+     - proved equivalent at 32 items: a word holds 2 or 4 bins at every size the unit allows
+   * - m067
+     - ``gctp_bunch_tav_group.v`` 59
+     - capture inverted
+     - killed by ``bunch_tav``, seed 1 (``a_tav_write_conserves``)
+   * - m068
+     - ``gctp_bunch_tav.v`` 54
+     - last lane pair of a slot one lower
+     - killed by ``bunch_tav``, seed 1 (read compare)
+   * - m069
+     - ``gctp_bunch_tav.v`` 212
+     - read stage valid reset to 1
+     - killed by ``bunch_tav``, seed 1 (bank-write check)
+   * - m070
+     - ``gctp_mon_axi_tav.v`` 99
+     - answer buffer tail moves without an entry
+     - killed by ``tav_port``, seed 1 (missing read data)
+
+To see that the jobs of m057, m058 and m063 can fail, we ran each of them once on a fault of the
+same register that does change behaviour (the loaded address inverted, the loaded count plus one,
+the capture condition ANDed instead of ORed). All three failed. Run alone on two jobs, the 13 rows
+took 92 CPU seconds: 68 s of proofs, 16 s of mutant runs and 8 s for one seed each of
+``bunch_tav`` and ``tav_port`` on the unmutated design.
 
 Readings of the specification
 -----------------------------

@@ -636,6 +636,41 @@ module bunch_tav_env #(
            ));
   endfunction
 
+  // BANK WRITES
+  // Slot s of event n is written in phase s+4 of crossing n+3, so slots 6 and 7 in phases 0 and 1
+  // of crossing n+4, in the banks of the event's set and slot parity, and only for an event
+  // numbered below ORBIT. Bank (g, p) of set k is bit 2Gk + 2g + p of bank_write. A core reset
+  // clears every stage, so no write follows it before the next event's beats.
+  localparam int WORD_BINS = (LANES < 4) ? LANES : 4;
+  localparam int GROUPS = LANES / WORD_BINS;
+  int n_bank_writes = 0;
+
+  function automatic void check_bank_writes();
+    logic [4*GROUPS-1:0] written;
+    logic [4*GROUPS-1:0] allowed = '0;
+    int s;
+    int e;
+    if (!seen_reset || !rst_n) return;
+    written = dut.bank_write;
+    if (plocked) begin
+      s = (ph >= 4) ? ph - 4 : ph + 6;
+      e = (ph >= 4) ? xc - 3 : xc - 4;
+      if (s < 8 && have(e) && r_ev[e%RING] && r_bcid[e%RING] < ORBIT) begin
+        for (int g = 0; g < GROUPS; g++) allowed[2*GROUPS*r_par[e%RING]+2*g+s%2] = 1'b1;
+      end
+    end
+    if (written == '0) return;
+    n_bank_writes++;
+    if ((written & ~allowed) != '0)
+      fail($sformatf(
+           "bank_write %b outside the write of a beat, allowed %b (crossing %0d phase %0d)",
+           written,
+           allowed,
+           xc,
+           ph
+           ));
+  endfunction
+
   // One cycle, at its falling edge
   task automatic tick();
     @(negedge clk);
@@ -649,6 +684,7 @@ module bunch_tav_env #(
     if (reset_left > 0) reset_left--;
     advance();
     check_outputs();
+    check_bank_writes();
     drive();
     issue_read();
   endtask
@@ -788,10 +824,12 @@ module bunch_tav_env #(
         "[bunch_tav %s] %0d blocks compared (%0d bins), %0d all-TAV blocks, %0d repeats, %0d skips, %0d short blocks (%0d unvisited bins read), %0d boundaries with TAVs on both sides, %0d reads in the first cycle after a reset",
         NAME, n_blocks_compared, n_bins_compared, n_all_blocks, n_repeats, n_skips, n_short_blocks,
         n_unvisited_zero, n_edge_boundaries, n_reset_first_reads);
+    $display("[bunch_tav %s] %0d cycles with a bank write checked against the beats", NAME,
+             n_bank_writes);
     // A run that reached too little proves nothing
     if (n_blocks_compared < 2 || n_all_blocks == 0 || n_exact_nonzero == 0 ||
         n_out_of_range == 0 || n_spanning == 0 || n_ack_only == 0 || n_zero_after_reset == 0 ||
-        n_edge_boundaries == 0 || n_nonevents == 0)
+        n_edge_boundaries == 0 || n_nonevents == 0 || n_bank_writes == 0)
       fail("a required case was not reached");
     if ((1 << PAIR_W) > PAIRS && n_pair_out_of_range == 0)
       fail("no read of an item pair past ITEMS");
