@@ -953,10 +953,21 @@ the busy inputs quiet or end within the first interval of the busy monitor (4,09
 reset), and the 52,000 cycles of ``top_release_resets`` are within a fifth of the shortest central
 scenario.
 
+Three more testbenches are built the same way, because every line and branch point that their runs
+reach is also reached by another run of the list: the stand-alone top-level testbench
+(``sa_slave_lock_l1a``), the prescaler's unit testbench (``prescaler``) and the core at the formal
+size (``core_formal_reach``). The one branch of the stand-alone run that no other unit test or
+layout-size scenario takes, in the monitoring port's TAV reader, is taken by ``tav_port``. Without
+line coverage the three builds and runs took about 2 CPU minutes less, and the report was the
+same in every figure and cover count. A change that moves a file's figure can make one of these
+builds need line coverage again, which the report shows when the list is chosen again.
+
 Each testbench is compiled as soon as it is verilated, and its runs start as soon as it is built.
 The target shares its jobs among all of this through a make job server. While a large testbench
 compiles, the work after it in the list waits, so that its compilers get the cores and its runs
-start early.
+start early. A build at -O0 of up to 40 MB of C++ is compiled as one unit without the precompiled
+header, which took a quarter less CPU time than its files compiled apart and about as long on the
+clock.
 
 Each run starts from a random state of its seed. It passes on its own assertions and testbench
 checks, because the model compared the same scenario in ``make test``. A top-level build registers
@@ -1512,12 +1523,12 @@ unless the table says otherwise, with the unit's bank RAMs as black boxes.
    * - m059
      - ``gctp_mon_axi_tav.v`` 81
      - read-ahead beat address reset to all ones
-     - survives ``tav_port``, ``tav_every_item`` and ``tav_whole_sets``, and is not proved. It
-       is equivalent for the reason of m058, but the proof must carry the equality of the two
-       22-bit addresses through their increment. PDR did not end on the first partition that
-       reads the address within 1,500 s, and took 230 s with both sides started from their reset
-       states instead of unknown values, more than the mutant run can spend on one of several
-       such partitions, so no job is kept
+     - proved equivalent for the reason of m058. The address is equal on both sides only while
+       the read-ahead is active, and that holds only with the other control registers equal, so
+       the job merges the entry count, pointers, requests and read-ahead flags into one partition.
+       Signal correspondence and PDR close it in seconds, where a partition that held one of
+       these registers alone stayed open. The flops start from unknown values, so the proof
+       covers every run from reset
    * - m060
      - ``gctp_bunch_tav.v`` 300
      - host read without ``tav_closed_ready`` or the range check
@@ -1561,11 +1572,12 @@ unless the table says otherwise, with the unit's bank RAMs as black boxes.
      - answer buffer tail moves without an entry
      - killed by ``tav_port``, seed 1 (missing read data)
 
-To see that the jobs of m057, m058 and m063 can fail, we ran each of them once on a fault of the
-same register that does change behaviour (the loaded address inverted, the loaded count plus one,
-the capture condition ANDed instead of ORed). All three failed. Run alone on two jobs, the 13 rows
-took 92 CPU seconds: 68 s of proofs, 16 s of mutant runs and 8 s for one seed each of
-``bunch_tav`` and ``tav_port`` on the unmutated design.
+To see that the jobs of m057, m058, m059 and m063 can fail, we ran each of them once on a fault of
+the same register that does change behaviour (the loaded address inverted, the loaded count plus
+one, an address handshake that no longer loads the address, the capture condition ANDed instead of
+ORed). All four failed. Run alone on two jobs, the 13 rows took 68 CPU seconds: 56 s of proofs,
+6 s of mutant runs and 6 s for one seed each of ``bunch_tav`` and ``tav_port`` on the unmutated
+design.
 
 Readings of the specification
 -----------------------------
