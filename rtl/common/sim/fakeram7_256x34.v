@@ -11,15 +11,20 @@ module fakeram7_256x34 (
   reg [33:0] mem[0:255];
 
   // Read data is valid only in the cycle after a read. A write returns the old word and an idle
-  // cycle leaves the output unknown, as in the PDK's behavioural model.
+  // cycle leaves the output unknown, as in the PDK's behavioural model. The output is made unknown
+  // once per idle stretch, so idle macros cost the simulator nothing.
+  reg unknown_reg;
+
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
-    end else begin
+      unknown_reg <= 1'b0;
+    end else if (!unknown_reg) begin
       rd_out <= {34{1'bx}};
+      unknown_reg <= 1'b1;
     end
   end
 
