@@ -50,14 +50,19 @@ OPTIMIZED = {Path(name): level for name, level in (
 OPT_SLOW = "-O0"
 OPT_GLOBAL = "-O2"
 PCH = "Vtb__pch.h"
-# The full-size central testbench is built with user coverage alone. Its C++ is the largest by far,
-# line coverage took a third of its compile time and two fifths of its run time, and its run reaches
-# no line or branch point of rtl/ that the other runs miss. It stays in the list for its assertions
-# and its cover properties.
-USER_COVERAGE_ONLY = {Path("dv/top")}
+# The testbenches below are built with user coverage alone. Their runs reach no line or branch point
+# of rtl/ that the other runs miss, and line coverage makes up much of their C++: a third of the
+# compile time and two fifths of the run time of the full-size central testbench, whose C++ is the
+# largest by far. They stay in the list for their assertions and their cover properties. A change
+# that moves a file's figure can make one of them needed again.
+USER_COVERAGE_ONLY = {Path("dv/top"), Path("dv/top/standalone"), Path("dv/unit/prescaler"),
+                      Path("formal/core")}
 # A testbench with less C++ than this is compiled as one unit, at the level of its fast code and
-# without the precompiled header, which costs more than it saves on a few files.
+# without the precompiled header, which costs more than it saves on a few files. At -O0 the limit
+# is higher: one unit of 27 to 34 MB took a quarter less CPU time than its files compiled apart with
+# the header, and about as long on the clock.
 SMALL_BUILD = 5_000_000
+SMALL_SLOW_BUILD = 40_000_000
 # The time-outs of the test list are set for the simulator of the test target. Instrumented runs
 # can take several times as long.
 TIMEOUT_SCALE = 4
@@ -248,11 +253,12 @@ class Builder:
         objects = self.work / "build" / slug(directory) / "obj"
         target = objects.parent
         fast = OPTIMIZED.get(directory, OPT_SLOW)
+        one_unit = size < (SMALL_SLOW_BUILD if fast == OPT_SLOW else SMALL_BUILD)
         command = ["make", "-s", "-C", str(objects), "-f", "Vtb.mk", f"OPT_FAST={fast}",
                    f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
         if shutil.which("ccache"):
             command.append("OBJCACHE=ccache")
-        if size < SMALL_BUILD:
+        if one_unit:
             command.append("VM_PARALLEL_BUILDS=0")
         status, seconds = 0, 0
         with open(target / "build.log", "a") as log:
@@ -270,13 +276,13 @@ class Builder:
                         shutil.copy(path, objects / path.name)
             # At one level for both halves, one precompiled header serves both. The second is a
             # link to the first, which make then takes as up to date.
-            if not status and fast == OPT_SLOW and size >= SMALL_BUILD:
+            if not status and fast == OPT_SLOW and not one_unit:
                 status, more = run_make(command + [f"{PCH}.fast.gch"], log, jobs)
                 seconds += more
                 if not status:
                     os.link(objects / f"{PCH}.fast.gch", objects / f"{PCH}.slow.gch")
             if not status:
-                with jobs.first(priority) if size >= SMALL_BUILD else contextlib.nullcontext():
+                with jobs.first(priority) if not one_unit else contextlib.nullcontext():
                     status, more = run_make(command, log, jobs)
                 seconds += more
         self.cpu[directory] = self.cpu.get(directory, 0) + seconds
