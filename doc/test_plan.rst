@@ -1101,9 +1101,9 @@ counts every cover property over all runs of the list, and it gives every count.
      - ``tav_port``
    * - ``gctp_mon_axi_chk``
      - ``c_tav_unmapped``
-     - an unmapped beat of the per-bunch TAV region followed by a mapped one
+     - an unmapped beat of the per-bunch TAV region followed, within eight cycles, by a mapped one
      - ``tav_port``
-   * - ``gctp_mon_axi_tav_chk``
+   * - ``gctp_mon_axi_chk``
      - ``c_entries_full``
      - every entry of the TAV reader's buffer held
      - ``tav_port``

@@ -254,9 +254,10 @@ module gctp_mon_axi_chk #(
   c_tav_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
       (s_axi_rvalid && s_axi_rready && tav_beat && s_axi_rresp != SLVERR) [* 8]);
+  // The first mapped beat after unmapped ones waits for its read, so the two are not adjacent.
   c_tav_unmapped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid && s_axi_rready && tav_beat && !tav_beat_mapped ##1
+      s_axi_rvalid && s_axi_rready && tav_beat && !tav_beat_mapped ##[1:8]
       s_axi_rvalid && s_axi_rready && tav_beat && tav_beat_mapped);
 
 endmodule
