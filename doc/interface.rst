@@ -1283,9 +1283,8 @@ Monitoring port
   returns the block that closed at the previous boundary, and one fetched from that cycle until
   ``closed_ready`` is set again returns SLVERR with data zero. Once ``closed_ready`` is set, every
   closed-set beat returns the block that has just closed. A burst that the master stalls across a
-  change-over can therefore return beats of two blocks. Software that
-  reads a set in several bursts holds the boundary with the release handshake, so no change-over
-  falls inside its reads.
+  change-over can therefore return beats of two blocks. Software that reads a set in several bursts
+  holds the boundary with the release handshake, so no change-over falls inside its reads.
 
 ``MON_STATUS``: [0] closed_ready, [5:1] block records queued, [6] record_lost.
 

@@ -936,10 +936,11 @@ because the target starts them in that order.
 When the list was chosen, its 33 runs reached 99.9% of the lines (3,209 of 3,213) and 99.9% of
 the branches (1,291 of 1,292), the same figures as all 122 runs, in 40.9 CPU minutes, where the
 target took 126 on the same machine when it ran all 122 runs and the model again. The hot-item
-rule added two runs, the unit test ``hot_items`` and the layout-size scenario ``hot_trip``. In CI
-the 35 runs reached 99.8% of the lines (3,484 of 3,490) and 99.9% of the branches (1,405 of
-1,406), in 30.0 CPU minutes and 4.4 minutes on eight cores. The lowest file is
-``gctp_timing_orbit.v``, at 97.8% of its lines and 98.1% of its branches. The coverage run of ``prescaler_accumulator`` takes 10^6 TBPs per item (``+events``
+rule added two runs, the unit test ``hot_items`` and the layout-size scenario ``hot_trip``, and
+the per-bunch TAV counts two more, the unit test ``bunch_tav`` and the layout-size scenario
+``tav_port``. In CI the 37 runs reached 99.6% of the lines (3,696 of 3,709) and 99.8% of the
+branches (1,489 of 1,492), in 34.1 CPU minutes and 6.0 minutes on eight cores. The lowest file is
+``gctp_bunch_tav.v``, at 94.9% of its lines and 95.8% of its branches. The coverage run of ``prescaler_accumulator`` takes 10^6 TBPs per item (``+events``
 in the list), against 2^24 in ``make test``, because its Verilator build runs it about 30 times
 slower than the simulator. A plusarg in the list, written after the seeds, applies to that run
 alone.
@@ -1134,8 +1135,8 @@ the CPU and wall time. A task passes only when the prover reports a pass. A coun
 error, an induction that does not close, a process over ``FORMAL_CPU_LIMIT`` CPU seconds or a task
 over ``FORMAL_TIMEOUT`` seconds fails it. The target fails on any failed task and on a run over 34
 CPU minutes, which leaves room for a machine 1.7 times slower than the one of the figures below.
-The run of ``make formal`` in CI passed all 30 tasks in 18.1 CPU minutes and 2.8 minutes on eight
-cores. The longest tasks took 142 and 124 CPU seconds (``core p2_limits`` and ``core p1_tav``).
+The run of ``make formal`` in CI passed all 32 tasks in 13.9 CPU minutes and 2.1 minutes on eight
+cores. The longest tasks took 101 and 89 CPU seconds (``core p2_limits`` and ``core p1_l1a_tav``).
 The CPU time of a PDR task varied by up to a factor of two between runs (``core p1_tav`` took 70
 to 154 seconds), because the prover sets an output aside after a time limit and takes it up again
 in a later pass, and the machine was shared.

@@ -1,6 +1,6 @@
 # Grimstad-CTP
 
-Release 1.0 with the hot-item rule.
+Release 1.0 with the hot-item rule and per-bunch TAV counts.
 
 Grimstad-CTP is a central trigger processor IP block. On every bunch crossing it decides which
 collisions are kept, applies all dead-time, sends a 16-bit timing word to each of 32 ports and counts
@@ -19,7 +19,8 @@ SystemVerilog checkers, and runs on one 400 MHz core clock at ten cycles per cro
                       |   block sequencer) --------------------------------+------->+---> 32 timing words
                       |                                                    v        |
  AXI4-Lite control -->| register block        counter engine, histogrammer,        |
- AXI4 monitoring <--->| monitoring port  <---  readout builder, monitors           |
+ AXI4 monitoring <--->| monitoring port  <---  per-bunch TAV unit, readout builder, |
+                      |                        monitors                             |
  AXI4-Stream records<-|                                                             |
                       +---------------------------------------------------------------+
 ```
@@ -46,8 +47,13 @@ Built and tested in this release, central build:
   RAM banks per set, with a drain at each boundary and open-set reads.
 - Per-bunch histogrammer: 48 channels of 3,564 32-bit bins per block with written-this-block flags,
   selections shadowed in the HISTOGRAM group.
-- AXI4 monitoring port: closed and open counter sets, the block-record queue, the closed histogram
-  set in a 32-bit and a packed 16-bit view, INCR bursts of up to 256 beats.
+- Per-bunch TAV counts: a 32-bit bin per item and crossing number in every block, counting every
+  TAV of every event, in single-port banks split by word group and slot parity, with a
+  written-this-block flag per crossing number, so a bin that no event of the block visited reads
+  zero.
+- AXI4 monitoring port with a 25-bit address: closed and open counter sets, the block-record
+  queue, the closed histogram set in a 32-bit and a packed 16-bit view, the closed per-bunch TAV
+  set item-major at 0x1000000 at about one beat per cycle, INCR bursts of up to 256 beats.
 - Calibration arbiter: round robin over 32 requesters into the calibration bunch group on selected
   turns, one calibration input per partition.
 - Readout builder: records of up to five crossings around each L1A, a 16-record queue over an
@@ -63,7 +69,7 @@ Built and tested in this release, central build:
   the block's counter set and flagged in its block record, and a new menu clears the rule.
 
 Stand-alone build (`gctp_standalone`: 256 items, one partition, 8 input and 8 timing ports) from
-the same core, the hot-item rule included, with:
+the same core, the hot-item rule and the per-bunch TAV counts included, with:
 
 - an SRAM pattern generator of 256 crossings that replaces the aligner output of chosen ports, once
   per orbit or in a loop from a start crossing;
@@ -97,7 +103,7 @@ formal mutants`, printing the wall and CPU minutes of each target and of the who
 | `make test-NAME` | one registered test on its CI seeds |
 | `make test-long`, `make test-long-NAME` | every seed (`seed=` and `long=`) of every test or of one test, logs in `build/test-long` |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line, branch and user coverage in Verilator on the runs of `dv/coverage/runs.list` (one CI seed of every registered testbench and the top-level scenarios that the per-file figures need; the full-size central testbench with user coverage alone), each from a random start state; lines and branches of every file of `rtl/` and of the whole against 90%; the test plan's cover goals, those of the model read from the last `make test`, which must run first |
+| `make coverage` | line, branch and user coverage in Verilator on the runs of `dv/coverage/runs.list` (one CI seed of every registered testbench and the top-level scenarios that the per-file figures need; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench with user coverage alone), each from a random start state; lines and branches of every file of `rtl/` and of the whole against 90%; the test plan's cover goals, those of the model read from the last `make test`, which must run first |
 | `make formal` | every SymbiYosys task at the formal size in one run; each task's result, engine, depth or induction length and CPU time in `build/formal/formal.log` |
 | `make planted` | the deliberate test bugs of `formal/planted.tsv`, each on a copy of the RTL, against its proof and its assertion (outside CI) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, with the equivalence proofs of surviving rows |
@@ -120,7 +126,11 @@ CI takes one seed of every top-level scenario and the unit-test seeds. `make tes
 5 of `histogram` and 3 and 5 of `monitor`, and the long scenarios `sa_random_long` and
 `sa_count_random_long` (blocks of 2 to 10 orbits), `sa_mon_record_queue` (the block-record queue
 filled and read at ten boundaries) and `top_ro_window_boundary_long` (22 window changes at block
-boundaries). We run it before a release and after changes to the core or the top-level testbench.
+boundaries). For the per-bunch TAV counts it adds seeds 4 to 8 of `bunch_tav`, `bunch_tav_full`
+(the unit at full size), `bunch_tav_items96` (96 items, so that item pairs past ITEMS/2 can be
+addressed), `top_tav_every_item` (every item on every crossing at full size) and
+`top_tav_whole_sets` (two whole central sets of 1,824,768 beats read through the port, about 28 CPU
+minutes). We run it before a release and after changes to the core or the top-level testbench.
 
 ## Measured results
 
@@ -129,8 +139,10 @@ Measured on this release with the make target named in each row.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency, aligner output to timing word | exactly 8 crossings for every item, port and configuration | 8 crossings on every port for all 1,024 items over three configurations, and in every other top-level test | `make test-top_latency` |
-| counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random`, `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views | `make test-top_count_random` and likewise |
-| counting in the stand-alone build, the same check | zero mismatches | 0 mismatches in `sa_count_random` (three blocks of 2 to 3 orbits) | `make test-sa_count_random` |
+| counting, every counter and per-bunch bin of every block against the model | zero mismatches | 0 mismatches in `top_count_random`, `top_count_flush`, `top_count_orbit_errors` and `top_count_switch`, each block read whole through the monitoring port in both histogram views; every per-bunch TAV bin of every block compared from a dump of the closed set, which the testbench rebuilds from the unit's bank writes, with port reads of a whole item pair that counted, a 256-beat burst of one that did not and a crossing row, and each item's bin sum equal to its TAV counter | `make test-top_count_random` and likewise |
+| counting in the stand-alone build, the same check | zero mismatches | 0 mismatches in `sa_count_random` (three blocks of 2 to 3 orbits), per-bunch TAV bins included | `make test-sa_count_random` |
+| per-bunch TAV counts with every item's TAV on every crossing | every bin of every block equal to the block's orbit count | 0 mismatches: at 64 items on a 256-crossing orbit every bin of three blocks dumped and read through the port; at 256 items (stand-alone) every bin dumped, with two item pairs and a crossing row read through the port; at 1,024 items in the long run | `make test-tav_every_item`, `make test-sa_tav_every_item`, `make test-long-top_tav_every_item` |
+| per-bunch TAV region of the monitoring port, sequential beats with `rready` high | about one beat per cycle | 256 beats in 262 cycles from the address handshake (1.023 cycles a beat); whole sets with the release handshake at 1.031 cycles a beat, gaps between bursts included | `make test-tav_port`, `make test-tav_whole_sets` |
 | hot-item rule against the model: counts, candidates, flags, masks and the raised TAPs | zero mismatches | 0 mismatches in `hot_trip`, `hot_threshold_max`, `hot_orbit_errors`, `hot_commit_clear`, `hot_menu` and `hot_windows` (layout size), `top_hot_trip` (full size), `sa_hot_slave`, and in `top_count_random` and `sa_count_random` with random hot-item settings, every counter and bin of every block read whole | `make test-hot_trip` and likewise |
 | slave-mode readout: upstream dead-time 0, an upstream L1A on every crossing, `tready` low | no record lost or duplicated with `SA_BUSY_THRESH` set for the round trip | 0 lost, 0 duplicated, `readout_overflow` clear, with links of 7 and 5 cycles, of 18 and 12 cycles, and of 0 and 30 cycles at the upstream phase that needs the most entries; with too small a threshold records are lost and `readout_overflow` is set, as the specification allows | `make test-sa_slave_readout`, `make test-sa_slave_readout_links`, `make test-standalone_slave_readout_links_max`, `make test-sa_slave_readout_small`, `make test-sa_slave_busy_drops` |
 | dead-time correction factors from counts and from per-bunch dead-time | reproduced exactly from the hardware counts, and agreeing within the test plan's binomial tolerance | both factors of every luminosity item reproduced to 1e-9; blocks cut by a re-lock are not checked for agreement | `make test-top_count_orbit_errors`, `make test-top_count_switch` |
@@ -139,22 +151,23 @@ Measured on this release with the make target named in each row.
 | prescale accuracy of raised items, random mode, 100,000 TBPs | within 3 sigma of 1/(P·2^k) | shift 1: P = 1: -0.04 sigma; 1.5: +1.78 sigma; 7.25: -1.95 sigma; 1,000: -0.42 sigma. Shift 3: -0.31, +0.18, -0.37 and +0.71 sigma; deterministic mode exactly floor(K/(P·2^k)) in both segments | `make prescale-accuracy` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
-| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 30 tasks pass in 18.1 CPU minutes and 2.8 minutes wall in CI. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
-| deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) and hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.8% (3,484 of 3,490) and branches 99.9% (1,405 of 1,406) over the 35 runs of `dv/coverage/runs.list`, one of every registered testbench (6 of them top-level scenarios; the full-size central testbench, whose run reaches no line or branch point that the others miss, is built without line coverage and runs for its assertions and cover properties); lowest files `gctp_timing_orbit.v` at 97.8% of lines and 98.1% of branches, `gctp_prescaler.v` at 98.2% and `gctp_hot_items.v` at 99.0% of lines; every model goal reached in the runs of `make test`, and all 17 cover properties of the test plan, each in the run that it names; 149 line points and 38 branches excluded, each with its reason; 30.0 CPU minutes and 4.4 minutes wall in CI | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 55 rows of 17 units: 42 killed, 11 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 7.2 CPU minutes in CI | `make mutants` |
-| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 15.9 minutes wall and 103.6 CPU minutes for the six targets on a clean clone with an empty HOME: lint 0.8, test 47.5, elab 0.0, coverage 30.0, formal 18.1, mutants 7.2. On 2 cores that would be about 52 minutes at this machine's speed (estimated from the CPU time, not run) | `.ci/run` |
-| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +332.9 ps by the synthesis estimate, 2,332,814 cells, 290 RAM macros | `make synth` |
-| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +29.6 ps by the synthesis estimate, on the orbit counter's increment, 908,779 cells, 260 RAM macros | `make synth` |
-| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | hot-item unit +944.0 ps (152,471 cells), prescaler +442.3 ps, monitoring port +646.5 ps, register block +894.4 ps, readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps | `make synth-gctp_hot_items` and likewise |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 32 tasks pass in 13.9 CPU minutes and 2.1 minutes wall in CI. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3; each TAV of an event reaches exactly one per-bunch bin, of its block's set, and a closed-set read returns that block's count, induction length 2, in a harness of the per-bunch TAV unit alone that assumes its documented input schedule. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) and tav1 and tav2 (a first visit that adds to a stale word, the last event of a block counted in the next block's set; through a bounded search of 60 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
+| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,696 of 3,709) and branches 99.8% (1,489 of 1,492) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.8% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 27 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 34.1 CPU minutes and 6.0 minutes wall in CI | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 6.9 CPU minutes in CI | `make mutants` |
+| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 18.4 minutes wall and 114.7 CPU minutes for the six targets on a clean clone with an empty HOME: lint 1.0, test 58.6, elab 0.1, coverage 34.1, formal 14.0, mutants 6.9. On 2 cores that would be about 57 minutes at this machine's speed (estimated from the CPU time, not run) | `.ci/run` |
+| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +262.8 ps by the synthesis estimate, on the readout reader, 2,946,993 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets) | `make synth` |
+| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +178.0 ps by the synthesis estimate, on the re-lock counter's increment in the timing unit, 1,099,749 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets) | `make synth` |
+| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +586.5 ps (595,830 cells, 7,168 RAM macros), monitoring port +189.5 ps, hot-item unit +944.0 ps (152,471 cells), prescaler +442.3 ps, register block +894.4 ps, readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps | `make synth-gctp_bunch_tav` and likewise |
 
 ### Layout
 
 Both builds are laid out on ASAP7 at reduced sizes from the same RTL, set by core parameters in
 `syn/pnr/sizes.mk`: 64 items, 8 terms, a 256-crossing orbit and 4 timing ports, with one partition
 and 4 input ports in the stand-alone build and four partitions and 2 input ports in the central
-one. Each keeps every unit, both counter sets with their four banks, the histogrammer, the readout
-store and every RAM macro kind of its full size. The settings are in `syn/pnr/config.mk` and the
+one. Each keeps every unit, both counter sets with their four banks, the histogrammer, both
+per-bunch TAV sets (four banks of 1,024 words of 128 bits each), the readout store and every RAM
+macro kind of its full size. The settings are in `syn/pnr/config.mk` and the
 constraints in `syn/pnr/gctp_pnr.sdc` (core clock 2.5 ns, reference clock 10 ns, asynchronous,
 separate minimum and maximum delays on every port). `make pnr` runs outside CI.
 
@@ -166,43 +179,46 @@ build also runs the `gate_level` scenario of the top-level testbench against the
 states from unknown values. The same scenario runs on the RTL at both sizes in CI
 (`top_pnr_gate_level`, `sa_pnr_gate_level`).
 
-Figures of `make pnr` (both builds, about 25 minutes with six cores for the router while
-other jobs ran), on the RTL with the hot-item rule:
+Figures of `make pnr` (both builds, about 25 minutes with four cores for the router while
+other jobs ran), on the RTL with the per-bunch TAV unit:
 
 | figure | stand-alone | central |
 | --- | --- | --- |
-| cells after synthesis | 287,753 | 279,981 |
-| worst setup slack after synthesis, WC (ps) | +78.4 | -84.2 |
-| cells after routing (no taps or fillers) | 336,571 | 318,452 |
-| cell and macro area / die area (um2) | 105,169 / 289,421 | 97,238 / 269,419 |
-| RAM macros | 31 | 29 |
-| worst setup / hold slack, WC (ps) | +321.2 / +51.9 | +477.7 / +54.5 |
-| worst setup / hold slack, BC (ps) | +929.1 / +7.8 | +1024.4 / +7.6 |
+| cells after synthesis | 300,712 | 292,010 |
+| worst setup slack after synthesis, WC (ps) | -158.7 | +75.0 |
+| cells after routing (no taps or fillers) | 349,201 | 356,736 |
+| cell and macro area / die area (um2) | 151,795 / 423,567 | 146,056 / 403,499 |
+| RAM macros | 63 | 61 |
+| worst setup / hold slack, WC (ps) | +287.1 / +51.9 | +238.2 / +49.6 |
+| worst setup / hold slack, BC (ps) | +985.2 / +10.9 | +937.4 / +15.3 |
 | unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| synthesized netlist equal to RTL, unit by unit | 20 of 20 units proved | 18 of 18 units proved |
+| synthesized netlist equal to RTL, unit by unit | 21 of 21 units proved | 19 of 19 units proved |
 | routed netlist equal to synthesized netlist | proved | proved |
 | control outputs known after reset from an unknown start | yes | yes |
 | `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed, 42,084 cycles, 0 mismatches |
 
-The negative slack of the central build after synthesis is the synthesis estimate with every
-register kept, before placement. The routed builds meet both corners. The equivalence jobs do not
-judge clock-domain crossings or glitches, because both clocks are listed.
+The negative slack of the stand-alone build after synthesis is the synthesis estimate with every
+register kept, before placement. The routed builds meet both corners. Hold is repaired to 20 ps
+above zero (`syn/pnr/config.mk`), because a first run with the per-bunch TAV unit and no margin
+ended at -2.3 ps at the BC corner of the stand-alone build. The equivalence jobs do not judge
+clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
 - CI time varies between runs on this machine: the same unchanged top-level test took up to about
   40% more CPU time in one run than in another, and a PDR proof up to twice as long. The figure
-  of 103.6 CPU minutes is from one run.
-- Layout size: the reduced builds have 287,753 (stand-alone) and 279,981 (central) cells after
+  of 114.7 CPU minutes is from one run and leaves 5.3 minutes of margin, less than that variation.
+  The per-bunch TAV unit roughly doubles the simulation time of a full-size central test (7,168
+  macro models in its banks), which is most of the rise from 103.6.
+- Layout size: the reduced builds have 300,712 (stand-alone) and 292,010 (central) cells after
   synthesis, against the aim of about 150,000, after a second attempt. The histogrammer,
   monitoring port, readout builder and register file barely shrink with the parameters, and fewer
   items or input ports take the counter banks below 4,096 bits, so that they become flops: the
-  stand-alone build at 32 items and 2 input ports gave 271,878 cells (before the hot-item rule). No unit was laid out alone at full size.
-- Layout hold margin: the worst hold slack at the BC corner is +7.8 ps (stand-alone) and +7.6 ps
-  (central). It is positive, but leaves little margin.
-- Full-size synthesis margin: the stand-alone build's worst setup slack by the synthesis estimate
-  is +29.6 ps, on the orbit counter's 32-bit increment in the timing unit, which synthesis built
-  as a chain. It was +273.3 ps before the hot-item unit loaded `orbit_number`.
+  stand-alone build at 32 items and 2 input ports gave 271,878 cells (before the hot-item rule).
+  No unit was laid out alone at full size, and the full-size per-bunch TAV sets (7,168 macros in
+  the central build) were synthesized but not laid out.
+- Layout hold margin: with hold repaired to 20 ps above zero the worst hold slack at the BC corner
+  is +10.9 ps (stand-alone) and +15.3 ps (central), short of the 20 ps asked of the repair.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
   other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
   synthesized build against the RTL gave no answer in 900 s. The jobs list both clocks, so
@@ -221,7 +237,12 @@ judge clock-domain crossings or glitches, because both clocks are listed.
   their equivalence proofs pass, but take about 7 and 22 CPU minutes, more than the mutant run can
   spend. On a loaded machine `make mutants-equivalence` runs past its 1,800 s limit on m031. Rows
   m053 to m056 were drawn on the prescaler lane and the monitoring port, on lines that the
-  hot-item rule did not change, because the draw selects files, not lines.
+  hot-item rule did not change, because the draw selects files, not lines. For the same reason
+  rows m057 to m070 were drawn on the per-bunch TAV unit and the port's new TAV reader only, not on
+  the changed lines of `gctp_mon_axi.v`. Row m062 left the table because it does not build. The
+  rows of m057 to m070 were run before the table was committed (a copy was kept before the first
+  run), and only their test column was filled in after it. The proof of m059 holds for the runs
+  from reset, as eqy compares the outputs wherever the original design is defined.
 - The block-record queue keeps a record that arrives as a full queue gives one up, but the arrival
   cycle is not visible at the ports. `sa_mon_record_queue` reaches the case and checks every later
   read, in `make test-long` only.
@@ -238,12 +259,32 @@ judge clock-domain crossings or glitches, because both clocks are listed.
   in phases 1 to 8.
 - The register block's and the stand-alone units' unit-test models were written by the designers
   of those units from the specification.
-- Hot-item rule: no run reaches a commit in the cycle in which a window's candidates move to the
-  waiting register (a following orbit of one event, ended by a re-lock), so that path of the unit
-  is not shown to be exercised. The unit test finds a `HOT_FLAG` or `HOT_MASK` read that is never
-  answered only through its cycle watchdog, since the specification gives no bound for it. The
-  model accepts either value for a read that samples the commit cycle, which the control port
-  never produces.
+- Hot-item rule: the model accepts either value for a `HOT_FLAG` or `HOT_MASK` read that samples
+  the commit cycle, which the control port never produces. The model does not check the answer
+  time of these registers (6 to 8 cycles at the port); only the unit test and the unit's checker
+  measure it.
+- Per-bunch TAV counts, proof: the conservation proof of the unit (`bunch_tav prove`) is a
+  unit-level harness at the formal size that assumes the unit's documented input schedule; that
+  the core delivers it is checked in simulation only. It names about 30 internal registers, so a
+  restructure of the unit needs the harness updated. It does not cover a loss of the phase lock
+  other than at reset, nor the RAM wrapper.
+- Per-bunch TAV counts, tests: no top-level test can reach a crossing row that no event of a block
+  visited (every closed block visits every crossing number), so such rows are read as zero in the
+  unit test only; the top-level tests read a row where no item had a TAV instead. The testbench's
+  dump of a closed set is rebuilt from the unit's bank writes, not read from the RAMs, so the read
+  path is checked by the port reads. `top_count_flush`, `top_count_orbit_errors` and
+  `top_count_switch` have no long seeds with boundaries every 2 to 10 orbits; `top_count_random`
+  seed 2 and `sa_count_random_long` do. A whole central set is read through the port only in the
+  long run (`top_tav_whole_sets`, about 28 CPU minutes); in CI whole sets are read at the layout
+  size. Nothing asserts that `tav_rd_data` is known, because sampling it every cycle at full size
+  doubled the unit's simulation cost.
+- Per-bunch TAV counts, sizes: the unit takes ITEMS of 16 or a multiple of 32, which the
+  specification states; every build meets it.
+- A burst that the master stalls across a block change-over can return per-bunch TAV beats (and
+  counter or histogram beats) of two blocks, as the specification states; software holds the
+  boundary with the release handshake while it reads a set in several bursts.
+- `dv/checkers/gctp_mon_axi_chk.sv` holds two checker modules, the port's and the TAV reader's,
+  and the coverage report names the reader's cover property after the first.
 - The top-level testbench registers the hot-item scenarios after its main block, so that adding
   them left the random stream of every earlier scenario as it was. A scenario registered before
   the main block changes the stimulus of every random scenario of the same seed.
