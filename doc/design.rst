@@ -186,7 +186,8 @@ table accesses and wait out the window.
 
 The stand-alone build has a second bus of the same kind, ``sa_host_*``, with one valid bit for
 ``gctp_slave_if`` (the registers 0x00C00 to 0x00CFF, served on the table path, so they wait out the
-hold window and ignore ``WSTRB``) and one for ``gctp_pattern_gen`` (0x50000 to 0x5FFFF). The register
+hold window and ignore ``WSTRB``, and their ``host_rdata`` is the value of the cycle before the ack)
+and one for ``gctp_pattern_gen`` (0x50000 to 0x5FFFF). The register
 block decodes them only when its ``SA_HOSTS`` parameter is set; in the central build they are
 unmapped.
 

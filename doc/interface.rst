@@ -59,7 +59,8 @@ Two builds share one core.
 
 ITEMS and TERMS are multiples of 8, and ITEMS is 16 or a multiple of 32 for the per-bunch TAV
 counts. With L = ITEMS/8 item lanes and M = TERMS/8 term lanes, item i is formed in slot i div L
-and lane i mod L, and term t in slot t div M and lane t mod M.
+and lane i mod L, and term t in slot t div M and lane t mod M. ORBIT is at most 4,095, which the
+slave interface assumes.
 
 Clocks and resets
 -----------------
@@ -194,11 +195,12 @@ strobe, are ignored. A missing word
   presents zero bits whatever the error mask.
 - The event of the crossing lock is checked against crossing number 0.
 - *Tag*: the tag must equal (n + ``ALIGN_CFG.tag_offset``) mod ORBIT, where n is the event crossing
-  number. The offset is 0 to 2·ORBIT-1 (an offset of ORBIT or more acts as the offset less ORBIT).
+  number. The offset is 0 to 2·ORBIT-1 (an offset of ORBIT or more acts as the offset less ORBIT),
+  and an offset of 2·ORBIT or more is not allowed.
 - *Parity*: as above.
 
-Each error of an event crossing, and each overrun in a locked crossing, is counted per port (16-bit
-counters that stop at 65,535) and sets the port's bit in ``ALIGN_ERRFLAGS`` and
+Each error of an event crossing, and each overrun from the crossing lock on, is counted per port
+(16-bit counters that stop at 65,535) and sets the port's bit in ``ALIGN_ERRFLAGS`` and
 ``STATUS.align_error``. A missing word is not also a tag or parity error. When
 ``ALIGN_CFG.error_mask`` is set, a crossing with any of the three errors presents the port's 32 bits
 as zero; otherwise the received bits are presented. Then ``ALIGN_MASK`` of the port is applied
@@ -255,7 +257,8 @@ Each term t has eight select indices s0 to s7 (9 bits each) and a 256-entry tabl
 the address is a = sum over k of (input[s_k] << k), and term t = T_t[a].
 
 Each item i has four term indices e0 to e3 (8 bits) and four enables. Item i is the AND of
-term[e_k] over the enabled k. An item with no enabled term is 0.
+term[e_k] over the enabled k. An item with no enabled term is 0. Every term index must be below
+TERMS.
 
 Bunch groups
 ------------
@@ -467,8 +470,9 @@ crossing and the guard settings are taken at the decision. It is due when a requ
 after an orbit's decision waits for the next orbit) or when the periodic count says so. An ECR crossing
 of ORBIT or more sends nothing and opens no guard window, and a request stays pending. If a re-lock
 ends the orbit before the ECR crossing, a requested ECR is carried to the next orbit and a periodic one
-is lost. The periodic count: when ``ECR_CTRL.periodic`` is written from 0 to 1 the
-count is set to 0. At each orbit decision while periodic is set, an ECR is due if the count is 0, and
+is lost, and the guard window of the cancelled ECR ends at the re-lock. The periodic count: when
+``ECR_CTRL.periodic`` is written from 0 to 1 the count is set to 0. At each orbit decision while
+periodic is set, an ECR is due if the count is 0, and
 the count is then set to ``ECR_PERIOD`` - 1 (a period of 0 acts as 1); otherwise the count decreases by
 one. So the first periodic ECR is in the first orbit that starts after the enable, then one every
 ``ECR_PERIOD`` orbits.
@@ -556,7 +560,9 @@ numbered ORBIT - 4 to ORBIT - 1 and 0 to 5 of every orbit, the first six crossin
 included. Writes to shadowed registers (also ``HIST_SEL``, ``PS_SEED`` and ``HOT_CTRL``), to tables, to ``LB_ARM`` and
 to ``LB_CMD`` are held in the window, and so are table reads. The control port checks the window in the cycle
 before it carries out an access: the cycle before ``BVALID`` rises for a register write, the cycle
-before the table access starts for a table access. A held access is carried out after the window. So
+before the table access starts for a table access. At the crossing lock and at a re-lock the window
+begins in phase 1 of the crossing numbered 0, so an access checked in its phase 0 is carried out. A
+held access is carried out after the window. So
 a register write can still take effect in phase 0 of crossing ORBIT - 4, and a held one takes effect
 from phase 1 of crossing 6 on. A table access that started before the window is completed normally,
 within two crossings, and always before the first bank change or shadow copy of a boundary. Other accesses are served
@@ -623,14 +629,15 @@ protection signals are not present). Address bits 1:0 are ignored.
   and data) are both waiting in the same cycle, the write is served first, so the read returns the
   written value.
 - A register write takes effect in the cycle ``BVALID`` is first high, and a read returns the value the
-  register held in the cycle before ``RVALID`` is first high.
+  register held in the cycle before ``RVALID`` is first high (two cycles before for the stand-alone
+  registers).
 - A write is taken in when the later of its address and data handshakes is done. Only one write and
   one read are open at a time: a new address is accepted once the previous response has been taken. A
   read that arrives behind a held write waits for it.
-- ``WSTRB`` is honoured per byte for registers. Table writes write the whole word.
+- ``WSTRB`` is honoured per byte for registers other than ``PS_SEED`` and the stand-alone
+  registers. Table writes write the whole word.
 - A read of an unmapped address returns SLVERR with data 0. A write to an unmapped or read-only
-  address returns SLVERR and changes nothing. Table addresses beyond the build's items or terms are
-  unmapped.
+  address returns SLVERR and changes nothing.
 - Table accesses are performed in the table's host phases and answered when done, after at most two
   crossings outside the hold window. The ``ITEM_PRESCALE`` write is answered after its cut is computed.
 
@@ -644,6 +651,12 @@ Register map
 Access: RO read-only, RW read-write, W1C write 1 to clear, W1S write 1 to set (reads as given), S
 shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fields not listed read
 0 and ignore writes. For indexed registers the address is the base plus the stride times the index.
+Indexed registers and table words whose index is beyond the build's partitions, ports, item lanes,
+items, terms or crossings are unmapped.
+
+Where no cycle is given, a field that hardware changes shows the change from a cycle within the ten
+crossings that follow phase 0 of the local crossing of its cause (event n counts as local crossing
+n), and its old value until then.
 
 .. list-table::
    :header-rows: 1
@@ -825,7 +838,7 @@ shadowed (RW, takes effect at a REGS swap). Reset values are 0 unless given. Fie
    * - 0x00600 + 4l
      - ``PS_SEED``
      - PRESCALE group
-     - [31:0] seed of prescaler lane l
+     - [31:0] seed of prescaler lane l, written whole, whatever ``WSTRB`` says
    * - 0x00800
      - ``CAL_CTRL``
      - S
@@ -998,7 +1011,8 @@ Calibration arbiter
 -------------------
 
 Each requester r has a 3-bit request ``cal_req_in[3r+2:3r]``, asynchronous. After the synchronizer it
-is sampled at phase 0 of every locked crossing. A request of type t ≠ 0 is valid when two successive
+is sampled at phase 0 of every locked crossing. The input level that the sample sees is taken as for
+``busy_in``. A request of type t ≠ 0 is valid when two successive
 samples are both t. A granted requester is ignored until its sample has been zero on two successive
 crossings. For event n the arbiter grants at most one requester, when ``CAL_CTRL.enable`` is set,
 bunch group ``CAL_CTRL.group`` is set for crossing n, and the orbit is a calibration turn: the orbit
@@ -1298,7 +1312,8 @@ over back-to-back intervals of 2^k crossings and holds the last result in ``BUSY
 
 - The reference counter runs on ``ref_clk`` and reaches the core in Gray code through a two-flop
   synchronizer. Gates follow back to back from the phase lock, each N crossings long, counted at
-  phase 0 (a gate of 0 acts as 1). ``FREQ_GATE`` is read at the start of each gate. The count of a
+  phase 0 (a gate of 0 acts as 1). ``FREQ_GATE`` is read at phase 0 of the first crossing of each
+  gate. The count of a
   gate is the difference of the synchronized reference counts at its start and end, so it is within
   one count of the true number of reference edges in the gate. At 40.08 MHz and a gate of 4,096
   crossings the count is about 10,219.
@@ -1313,9 +1328,9 @@ over back-to-back intervals of 2^k crossings and holds the last result in ``BUSY
   at phase 0 of that crossing (the sample the veto uses for the decision made in it). Intervals
   follow back to back from the crossing lock, the lock crossing's own sample included, and a
   re-lock does not restart them. k is
-  read at the start of each interval. At the end of an interval the counts of all ports are copied to
-  ``BUSY_FRACTION`` together. They read zero until the first interval has ended, and a core reset
-  clears them.
+  read at phase 1 of the first crossing of each interval. At the end of an interval the counts of
+  all ports are copied to ``BUSY_FRACTION`` together. They read zero until the first interval has
+  ended, and a core reset clears them.
 
 Stand-alone build
 -----------------
@@ -1371,7 +1386,8 @@ The registers ``SA_CTRL`` to ``SA_PATTERN_RANGE`` (0x00C00 to 0x00C24) and the `
 are listed in the register map. They exist only in this build, and the central build answers them as
 unmapped. They are served through the table path of the control port, so every access to them, read
 or write, waits out the host hold window like a table access, and a write writes the whole word
-whatever ``WSTRB`` says. Other addresses from 0x00C00 to 0x00CFF are unmapped.
+whatever ``WSTRB`` says. A read returns the value the register held two cycles before ``RVALID``
+first rises. Other addresses from 0x00C00 to 0x00CFF are unmapped.
 
 ``SA_STATUS`` bits 0 to 3 are set by their events and cleared by writing 1. An event in the same
 cycle as the clear leaves the bit set. ``SA_CTRL``, ``SA_PATTERN_CTRL`` and ``SA_PATTERN_RANGE``

@@ -1588,7 +1588,8 @@ Where the specification leaves a choice, the model takes these readings:
 - A write takes effect for phase-0 logic when ``BVALID`` is first high in that cycle or before, and
   the phase-0 cycle is the cycle in which ``bc_strobe`` is high.
 - The control port sees the hold window from phase 1 of crossing ORBIT-4 to phase 0 of crossing 6
-  (from phase 1 of the lock crossing in the first orbit). A register write takes effect three
+  (from phase 1 of the crossing numbered 0 at the crossing lock and at a re-lock). A register
+  write takes effect three
   cycles after it starts, so no write to a shadowed register, ``LB_ARM`` or ``LB_CMD`` may take
   effect inside the window after phase 3 of crossing ORBIT-4; a held write may take effect as soon
   as the window has passed. When a table access starts after it is taken in is not
@@ -1637,9 +1638,8 @@ Where the specification leaves a choice, the model takes these readings:
   cycles) before ``RVALID``. A gate that a reference reset overlaps within 8 cycles of either end
   may or may not count.
 - ``freq_done`` is set at the end of every gate that stores its count, within 25 cycles.
-- In the stand-alone build an indexed register whose index the build does not have (``ECR_*`` and
-  ``PART_*`` of partitions 1 to 3, ports 8 and up) is unmapped, bits 31:16 of ``PORT_PARTITION``
-  read zero, and TAV of an item on an absent partition is 0.
+- In the stand-alone build bits 31:16 of ``PORT_PARTITION`` read zero, and TAV of an item on an
+  absent partition is 0.
 - ``SA_STATUS.lock_lost`` is set only when a locked upstream becomes unlocked. An upstream word
   arriving in the crossing of the crossing lock is ignored with its BCR, and the L1A bit of a
   dropped second word does not count in ``SA_UP_DROPPED``. ``SA_STATUS`` and the upstream counters

@@ -229,7 +229,8 @@
 #define GCTP_PORT_PARTITION_SHIFT(r) (2 * ((r) % 16))
 #define GCTP_PORT_PARTITION_FIELD_MASK 0x00000003u
 
-/* PS_SEED is a prescaler table of the PRESCALE group, one word per item lane. */
+/* PS_SEED is a PRESCALE group register, one word per item lane, written whole, whatever WSTRB
+ * says. */
 #define GCTP_REG_PS_SEED 0x00600u
 #define GCTP_REG_PS_SEED_STRIDE 0x00004u
 #define GCTP_REG_PS_SEED_N(l) (GCTP_REG_PS_SEED + GCTP_REG_PS_SEED_STRIDE * (l))
