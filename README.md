@@ -252,9 +252,6 @@ clock-domain crossings or glitches, because both clocks are listed.
 - In the formal build (12-crossing orbit) the host hold window leaves two crossings per orbit for
   table and shadow writes, and a block lasts at least two orbits because the drain outlasts the
   first decision point.
-- The specification does not say what an aligner `tag_offset` of 2 x ORBIT or more does (it never
-  matches, and the 12-bit field allows such values when ORBIT is 2,047 or less), and the slave
-  interface assumes ORBIT of at most 4,095, which the specification does not state.
 - The readout unit tests lose the crossing lock only at reset, and the TAV stream always arrives
   in phases 1 to 8.
 - The register block's and the stand-alone units' unit-test models were written by the designers
