@@ -1010,6 +1010,7 @@ class Model:
         early = missing = relocks = 0
         cand = None
         ecr_pending = [None] * self.b.parts
+        guard_window = [None] * self.b.parts  # (first, last) crossing of a pending ECR's window
         ecr_requested = [False] * self.b.parts
         ob = False
         phase_err_at = np.zeros(K, dtype=np.int64)
@@ -1130,9 +1131,16 @@ class Model:
             # ECR DECISION
             if new_orbit:
                 for q in range(self.b.parts):
-                    if ecr_pending[q] is not None and ecr_requested[q]:
-                        self.ecr_request[q] = True
-                        self.bump("ecr_carried_over_relock")
+                    if ecr_pending[q] is not None:
+                        # A re-lock cancelled the ECR: its guard window ends before this crossing.
+                        lo, _ = guard_window[q]
+                        self.guard[lo:k, q] = True
+                        guard_window[q] = None
+                        if lo < k:
+                            self.bump("ecr_guard_cut_relock")
+                        if ecr_requested[q]:
+                            self.ecr_request[q] = True
+                            self.bump("ecr_carried_over_relock")
                     ctrl = self.regs.get("ECR_CTRL", q)
                     e = ctrl & 0xFFF
                     due = False
@@ -1153,12 +1161,15 @@ class Model:
                         guard = self.regs.get("ECR_GUARD", q)
                         lo = k + max(0, e - (guard & 0xFF))
                         hi = k + e + (guard >> 8 & 0xFF)
-                        self.guard[lo:min(hi + 1, K), q] = True
+                        guard_window[q] = (lo, hi)
                         ecr_pending[q] = e
                         self.bump("ecr_decisions")
             for q in range(self.b.parts):
                 if ecr_pending[q] is not None and x == ecr_pending[q]:
                     self.ecr[k, q] = True
+                    lo, hi = guard_window[q]
+                    self.guard[lo:min(hi + 1, K), q] = True
+                    guard_window[q] = None
                     ecr_pending[q] = None
 
             # BCR
@@ -1170,6 +1181,9 @@ class Model:
             self._record(k, x, orbit_number, block_number, early, missing, relocks,
                          self.waiting, self.decided, closed, ob, phase_err_cum[k])
 
+        for q, window in enumerate(guard_window):
+            if window is not None:
+                self.guard[window[0]:min(window[1] + 1, K), q] = True
         self._host_until(seg.end - 1, K)
         self._history()
         if K:
