@@ -15,6 +15,9 @@ module gctp_slave_if_chk (
     input logic slave_now,
     input logic orbit_pulse,
     input logic orbit_pulse_sel,
+    input logic bcr_word,
+    input logic [11:0] distance,
+    input logic upstream_pulse,
     input logic locked,
     input logic busy_out
 );
@@ -69,6 +72,84 @@ module gctp_slave_if_chk (
   assert property (!slave_now |-> orbit_pulse_sel == orbit_pulse)
   else $error("local orbit pulse not passed through in local mode");
 
+  // PULSE OF EACH BCR WORD
+  // Each word is followed with the crossings left until its pulse is due. A word that finds every
+  // slot taken is not followed, and no pulse is taken as unexpected until it would be due.
+  localparam int TRACKED = 4;
+
+  wire tick = phase_locked && phase == 4'd0;
+  wire step = phase_locked && phase == 4'd1;
+  wire crossing_end = phase_locked && phase == 4'd9;
+
+  logic [TRACKED-1:0] tracked_valid;
+  logic [11:0] tracked_left[TRACKED];
+  logic [12:0] unsure_left;
+  logic pulse_expected;
+  int tracked_count;
+  int due_count;
+  int free_slot;
+
+  always_comb begin
+    pulse_expected = 1'b0;
+    tracked_count = 0;
+    due_count = 0;
+    free_slot = -1;
+    for (int s = 0; s < TRACKED; s++) begin
+      if (tracked_valid[s]) begin
+        tracked_count++;
+        if (tracked_left[s] == 12'd0) begin
+          pulse_expected = 1'b1;
+          due_count++;
+        end
+      end else if (free_slot < 0) begin
+        free_slot = s;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked_valid <= '0;
+      tracked_left  <= '{default: '0};
+      unsure_left   <= '0;
+    end else if (tick) begin
+      for (int s = 0; s < TRACKED; s++) begin
+        if (tracked_left[s] == 12'd0) tracked_valid[s] <= 1'b0;
+      end
+    end else if (crossing_end) begin
+      for (int s = 0; s < TRACKED; s++) tracked_left[s] <= tracked_left[s] - 12'd1;
+      if (unsure_left != 13'd0) unsure_left <= unsure_left - 13'd1;
+    end else if (step && bcr_word) begin
+      if (free_slot >= 0) begin
+        tracked_valid[free_slot] <= 1'b1;
+        tracked_left[free_slot]  <= distance;
+      end else if ({1'b0, distance} >= unsure_left) begin
+        unsure_left <= {1'b0, distance} + 13'd1;
+      end
+    end
+  end
+
+  a_distance_range :
+  assert property (step && bcr_word |-> distance != 12'd0)
+  else $error("upstream BCR word with a distance of 0");
+
+  a_pulse_of_word :
+  assert property (tick && pulse_expected |-> upstream_pulse)
+  else $error("no orbit pulse for an upstream BCR word");
+
+  a_pulse_without_word :
+  assert property (tick && !pulse_expected && unsure_left == 13'd0 |-> !upstream_pulse)
+  else $error("orbit pulse that no upstream BCR word asked for");
+
+  c_word_while_pending :
+  cover property (step && bcr_word && tracked_count != 0);
+
+  c_pulse_while_pending :
+  cover property (tick && pulse_expected && tracked_count > due_count);
+
+  c_pulses_merged :
+  cover property (tick && due_count > 1);
+
   // BUSY
   a_busy_unlocked :
   assert property (disable iff (!rst_n || reset_seen) $past(slave_now && !locked) |-> busy_out)
@@ -100,6 +181,9 @@ bind gctp_slave_if gctp_slave_if_chk u_gctp_slave_if_chk (
     .slave_now(slave_now),
     .orbit_pulse(orbit_pulse),
     .orbit_pulse_sel(orbit_pulse_sel),
+    .bcr_word(bcr_word),
+    .distance(distance_reg),
+    .upstream_pulse(upstream_pulse),
     .locked(locked_reg),
     .busy_out(busy_out)
 );

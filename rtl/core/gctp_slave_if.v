@@ -236,40 +236,49 @@ module gctp_slave_if #(
   wire [11:0] distance = (bcr_crossing == ORBIT_LEN - 12'd2) ? ORBIT_LEN :
       (bcr_crossing == ORBIT_LEN - 12'd1) ? ORBIT_LEN - 12'd1 : distance_raw;
   reg [11:0] distance_reg;
-  reg pulse_armed_reg;
-  reg [11:0] pulse_count_reg;
-  reg pulse_due_reg;
-  reg pulse_armed_next;
-  reg [11:0] pulse_count_next;
 
-  always @(*) begin
-    pulse_armed_next = pulse_armed_reg;
-    pulse_count_next = pulse_count_reg;
-    if (crossing_end && pulse_armed_reg && pulse_count_reg != 12'd0) begin
-      pulse_count_next = pulse_count_reg - 12'd1;
-    end
-    if (step) begin
-      if (bcr_word) begin
-        pulse_armed_next = 1'b1;
-        pulse_count_next = distance_reg;
-      end else if (pulse_armed_reg && pulse_count_reg == 12'd0) begin
-        pulse_armed_next = 1'b0;
-      end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      distance_reg <= 12'd0;
+    end else begin
+      distance_reg <= distance;
     end
   end
 
-  // The pulse is decided a cycle ahead, so that only a flop feeds the orbit counter's increment.
+  // PENDING PULSES
+  // Bit k of the line is a pulse due k+1 crossing ends from now. A word sets its own bit and keeps
+  // every pulse still pending, and two pulses due in one crossing make one.
+  reg [ORBIT-1:0] pending_reg;
+  reg pulse_due_reg;
+
+  wire [ORBIT-1:0] pending_shifted = {1'b0, pending_reg[ORBIT-1:1]};
+  wire [ORBIT-1:0] pending_hit;
+
+  genvar position;
+  generate
+    for (position = 0; position < ORBIT; position = position + 1) begin : g_hit
+      localparam [11:0] DUE = position + 1;
+      assign pending_hit[position] = distance_reg == DUE;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      distance_reg    <= 12'd0;
-      pulse_armed_reg <= 1'b0;
-      pulse_count_reg <= 12'd0;
-      pulse_due_reg   <= 1'b0;
-    end else begin
-      distance_reg    <= distance;
-      pulse_armed_reg <= pulse_armed_next;
-      pulse_count_reg <= pulse_count_next;
-      pulse_due_reg   <= pulse_armed_next && (pulse_count_next == 12'd0);
+      pending_reg <= {ORBIT{1'b0}};
+    end else if (crossing_end) begin
+      pending_reg <= pending_shifted;
+    end else if (step && bcr_word) begin
+      pending_reg <= pending_reg | pending_hit;
+    end
+  end
+
+  // The pulse leaves the line at the crossing end before it is due, so that only a flop feeds the
+  // orbit counter's increment.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pulse_due_reg <= 1'b0;
+    end else if (crossing_end) begin
+      pulse_due_reg <= pending_reg[0];
     end
   end
 
