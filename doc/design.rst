@@ -726,3 +726,25 @@ pulse shorter than a core period that a reference edge catches restarts the coun
 core's own sample of the input can miss it. The reset therefore also crosses as the level that the
 counter took, registered on ``ref_clk``, which lasts a whole reference period. The synchronizers of the reference count are
 outside the core reset, so the first gate after a core reset starts from a settled count.
+
+Slave interface
+---------------
+
+``gctp_slave_if`` is in the stand-alone build only. It captures the upstream timing word of each
+crossing, presents it at phase 9 and applies it to event c-2 at phase 1 of crossing c, giving the
+veto unit the decision fields and the timing unit the BCR and ECR fields. It also tracks the upstream
+lock, serves the stand-alone registers other than the pattern table, and forms ``busy_out``.
+
+The orbit pulses that the upstream BCR asks for are kept in a pending line of ORBIT flops, one bit
+per crossing ahead:
+
+- a BCR word presented in crossing c sets bit d-1 at phase 1, through a decoder of ``distance_reg``;
+- the whole line shifts down by one at phase 9 of every crossing;
+- bit 0 is copied into ``pulse_due_reg`` at the shift, and ``orbit_pulse_sel`` takes that flop at
+  phase 0 of the next crossing, so only a flop feeds the orbit counter's increment.
+
+Every word sets its own bit, so a stray BCR cannot cancel a pulse that is already pending, and two
+words that ask for one crossing set one bit. The line is built from flops because all of it shifts
+at every crossing end. ``distance_reg`` is registered from ``SA_UPSTREAM`` a cycle ahead, which keeps
+the subtraction out of the decoder's path. The decoder and the shift then fit one cycle at the full
+orbit of 3,564 crossings (``make synth-gctp_slave_if``).

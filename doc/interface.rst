@@ -1443,7 +1443,12 @@ processor sends its BCR on (its ``BCR_CTRL.crossing``, with periodic BCR). Value
 act as 0. The slave interface makes its own orbit pulse from every upstream BCR, whether or not it
 is locked: the BCR of event n means that event n is numbered B, so the pulse is placed in the next
 local crossing that must then be numbered 0, which is local crossing c + d for a word presented in
-local crossing c = n+2, with d = (ORBIT - 2 - B) mod ORBIT, and d = ORBIT when that is 0. In slave
+local crossing c = n+2, with d = (ORBIT - 2 - B) mod ORBIT, and d = ORBIT when that is 0. A word
+takes its d from the ``SA_UPSTREAM`` value held in phase 0 of crossing c. Every BCR word gets its
+own pulse and leaves the pulses of earlier words pending, so a stray BCR adds a pulse and never
+takes one away, and up to ORBIT pulses can be pending. With one B the pulses come in the order of
+their words. Pulses of two words that fall in one local crossing, which needs a change of
+``SA_UPSTREAM`` between the words, make one pulse. A core reset drops every pending pulse. In slave
 mode the crossing counter takes this pulse instead of ``orbit_pulse``, under every rule of the phase
 and crossing lock (flywheel, early and missing orbits, re-lock with ``TIM_CTRL.relock_count``). The
 pulse of the first upstream BCR therefore locks the crossing counter up to one orbit later, and
