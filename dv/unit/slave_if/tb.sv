@@ -98,6 +98,8 @@ module tb;
 
   // UPSTREAM SOURCE SETTINGS
   int bcr_at = 0;  // upstream crossing number that carries BCR
+  int stray_at = -1;  // upstream crossing number of an extra BCR
+  int stray_left = 0;  // extra BCRs still to send
   int number_offset = 0;  // upstream numbering minus local numbering
   int miss_rate = 0;  // per mille
   int overrun_rate = 0;
@@ -118,8 +120,8 @@ module tb;
   bit m_active;
   bit m_mode[int];  // mode of event xc
   bit m_lock;
-  bit m_armed;
-  int m_pulse_at;
+  int m_pulses[int];  // BCR words whose pulse falls in crossing xc
+  int bcr_phase0;  // B held in phase 0, which sets the distance of a word presented in phase 1
   bit [3:0] m_status;
   int m_missing;
   int m_malformed;
@@ -134,6 +136,8 @@ module tb;
   int ecr_used = 0;
   int bcr_used = 0;
   int pulses = 0;
+  int pulses_overlapped = 0;  // with another pulse still pending
+  int pulses_merged = 0;
   int locks = 0;
   int busy_checks = 0;
   int busy_high = 0;
@@ -143,9 +147,9 @@ module tb;
     return (s_bcr >= ORBIT) ? 0 : s_bcr;
   endfunction
 
-  function automatic int distance();
+  function automatic int distance(int bcr);
     int d;
-    d = ((ORBIT - 2 - eff_bcr()) % ORBIT + ORBIT) % ORBIT;
+    d = ((ORBIT - 2 - bcr) % ORBIT + ORBIT) % ORBIT;
     return (d == 0) ? ORBIT : d;
   endfunction
 
@@ -156,7 +160,7 @@ module tb;
     s_slots = 80;
     m_active = 0;
     m_lock = 0;
-    m_armed = 0;
+    m_pulses.delete();
     m_status = 0;
     m_missing = 0;
     m_malformed = 0;
@@ -188,6 +192,10 @@ module tb;
         word[2:1] = $urandom();
         word[15:13] = $urandom();
         word[11] = (number == bcr_at);
+        if (stray_left > 0 && number == stray_at) begin
+          word[11] = 1;
+          stray_left--;
+        end
         word[12] = ($urandom_range(0, 9) == 0);
         if ($urandom_range(0, 999) < bad_rate) begin
           word[0] = 0;
@@ -216,6 +224,9 @@ module tb;
     bit valid_word, ok, missing, bad, bcr_word, match, lock_next, used, mode_n;
     bit [15:0] w;
     bit slave_now;
+    bit pulse_due;
+    int last_due;
+    int due;
     if (!rst_n) begin
       prev_busy_valid = 0;
     end else begin
@@ -236,13 +247,20 @@ module tb;
       prev_busy_valid = 1;
 
       if (phase_locked && phase == 4'd0) begin
-        // orbit pulse of this crossing
-        if (orbit_pulse_sel !== (slave_now ? (m_armed && m_pulse_at == c) : orbit_pulse)) begin
+        // orbit pulse of this crossing, one for every BCR word that asked for it
+        pulse_due = m_pulses.exists(c);
+        if (orbit_pulse_sel !== (slave_now ? pulse_due : orbit_pulse)) begin
           errors++;
-          $error("crossing %0d: orbit pulse %b, slave %b, armed %b for %0d", c, orbit_pulse_sel,
-                 slave_now, m_armed, m_pulse_at);
+          $error("crossing %0d: orbit pulse %b, slave %b, upstream pulse due %b", c,
+                 orbit_pulse_sel, slave_now, pulse_due);
         end
-        if (slave_now && m_armed && m_pulse_at == c) pulses++;
+        if (slave_now && pulse_due) begin
+          pulses++;
+          if (m_pulses[c] > 1) pulses_merged++;
+          if (m_pulses.last(last_due) && last_due > c) pulses_overlapped++;
+        end
+        m_pulses.delete(c);
+        bcr_phase0 = eff_bcr();
       end
 
       if (!xing_valid) m_active = s_slave;
@@ -281,10 +299,8 @@ module tb;
         end
         m_lock = lock_next;
         if (bcr_word) begin
-          m_armed = 1;
-          m_pulse_at = c + distance();
-        end else if (m_armed && m_pulse_at <= c) begin
-          m_armed = 0;
+          due = c + distance(bcr_phase0);
+          m_pulses[due] = m_pulses.exists(due) ? m_pulses[due] + 1 : 1;
         end
         exp_dec_active = mode_n;
         exp_dec_l1a = used && w[0];
@@ -366,7 +382,8 @@ module tb;
     end
   endtask
 
-  // Writes take effect at the edge that ends the cycle before the ack, so the model follows there.
+  // A write lands at the edge that ends the ack cycle. A STATUS clear is applied to the model one
+  // edge earlier, because an event of the ack cycle must still set its bit.
   task automatic reg_write(bit [17:0] addr, bit [31:0] value, bit expect_err);
     bit ok, err;
     bit [31:0] rdata;
@@ -377,6 +394,15 @@ module tb;
     host_valid = 1;
     @(posedge clk);
     #1;
+    if (!expect_err && addr == R_STATUS) m_status = m_status & ~value[3:0];
+    @(negedge clk);
+    err = host_err;
+    if (!host_ack) begin
+      errors++;
+      $error("write %h: no ack in the next cycle", addr);
+    end
+    @(posedge clk);
+    #1;
     if (!expect_err) begin
       case (addr)
         R_CTRL: s_slave = value[0];
@@ -385,15 +411,8 @@ module tb;
           s_records = value[4:0];
           s_slots = value[14:8];
         end
-        R_STATUS: m_status = m_status & ~value[3:0];
         default: ;
       endcase
-    end
-    @(negedge clk);
-    err = host_err;
-    if (!host_ack) begin
-      errors++;
-      $error("write %h: no ack in the next cycle", addr);
     end
     @(negedge clk);
     host_valid = 0;
@@ -438,6 +457,22 @@ module tb;
 
   task automatic run_orbits(int orbits);
     repeat (orbits * ORBIT * 10) @(negedge clk);
+  endtask
+
+  // The upstream sends BCR on crossing number `first` and `gap` crossings later on the new B.
+  // SA_UPSTREAM is written after the first word is presented and before the second. The write
+  // waits out the host hold window, so `gap` must leave room for it.
+  task automatic merge_pulses(int first, int gap);
+    reg_write(R_UPSTREAM, first, 0);
+    bcr_at = first;
+    run_orbits(2);
+    @(negedge clk);
+    while (!(xing_valid && xing_bcid == (first + 3) % ORBIT && phase == 4'd2)) @(negedge clk);
+    stray_at = (first + gap) % ORBIT;
+    stray_left = 1;
+    reg_write(R_UPSTREAM, (first + gap) % ORBIT, 0);
+    bcr_at = (first + gap) % ORBIT;
+    run_orbits(2);
   endtask
 
   task automatic lock_up();
@@ -495,6 +530,26 @@ module tb;
     number_offset = 0;
     run_orbits(3);
 
+    // an extra BCR while the pulse of the good one is pending, then one every orbit, after the good
+    // one and before it
+    stray_at = bcr_at + 12;
+    stray_left = 1;
+    run_orbits(3);
+    stray_left = 5;
+    run_orbits(6);
+    stray_at = bcr_at - 3;
+    stray_left = 5;
+    run_orbits(6);
+    stray_left = 0;
+    run_orbits(2);
+
+    // SA_UPSTREAM moves between two BCR words, so both pulses fall in one crossing
+    merge_pulses(8, 6);
+    merge_pulses(ORBIT - 2, 8);
+    reg_write(R_UPSTREAM, 5, 0);
+    bcr_at = 5;
+    run_orbits(3);
+
     // BCR crossings near the end of the orbit
     reg_write(R_UPSTREAM, ORBIT - 2, 0);
     bcr_at = ORBIT - 2;
@@ -544,14 +599,19 @@ module tb;
     check_status();
 
     if (l1a_used < 100 || ecr_used < 20 || bcr_used < 10 || pulses < 10 || locks < 4 ||
+        pulses_overlapped < 10 || pulses_merged < 2 ||
         busy_high < 1000 || busy_high > busy_checks - 1000 || host_compared < 30)
       begin
       errors++;
-      $error("coverage too low: L1A %0d ECR %0d BCR %0d pulses %0d locks %0d busy %0d/%0d host %0d",
-             l1a_used, ecr_used, bcr_used, pulses, locks, busy_high, busy_checks, host_compared);
+      $error("coverage too low: L1A %0d ECR %0d BCR %0d pulses %0d (%0d overlapped, %0d merged)",
+             l1a_used, ecr_used, bcr_used, pulses, pulses_overlapped, pulses_merged);
+      $error("coverage too low: locks %0d busy %0d/%0d host %0d", locks, busy_high, busy_checks,
+             host_compared);
     end
     $display("%0d decisions, %0d L1As, %0d ECRs, %0d BCRs, %0d pulses, %0d locks", decisions,
              l1a_used, ecr_used, bcr_used, pulses, locks);
+    $display("%0d pulses with another pending, %0d pulses of two words", pulses_overlapped,
+             pulses_merged);
     $display("busy_out high in %0d of %0d cycles, %0d host checks, %0d missing, %0d malformed",
              busy_high, busy_checks, host_compared, m_missing, m_malformed);
     if (errors == 0) $display("TEST PASSED");
