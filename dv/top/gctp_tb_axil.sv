@@ -277,4 +277,59 @@ module gctp_tb_axil (
     random_delays = keep;
     release_bus();
   endtask
+
+  // A read, and a write whose address and data handshakes both fall `lag` cycles after the read's
+  // address handshake. The write waits for that handshake and is then driven without delays. The
+  // other outputs give the cycles of the write's handshakes and of the first RVALID and BVALID,
+  // counted from the read's address handshake, or -1 for one that was not seen.
+  task automatic read_under_write(input logic [19:0] read_addr, output logic [31:0] value,
+                                  input logic [19:0] write_addr, input logic [31:0] data,
+                                  input int lag, output int aw_at, output int w_at,
+                                  output int r_at, output int b_at);
+    bit keep, rok, wok;
+    logic [1:0] rresp_seen, wresp;
+    longint ar_cycle, aw_cycle, w_cycle, r_cycle, b_cycle;
+    acquire_running();
+    keep = random_delays;
+    random_delays = 0;
+    ar_cycle = -1;
+    aw_cycle = -1;
+    w_cycle = -1;
+    r_cycle = -1;
+    b_cycle = -1;
+    fork
+      read_held(read_addr, value, rresp_seen, rok);
+
+      begin
+        do @(posedge clk); while (!(arvalid && arready === 1'b1) && rst_n === 1'b1);
+        if (rst_n === 1'b1) begin
+          repeat (lag - 1) @(posedge clk);
+          write_held(write_addr, data, 4'hF, wresp, wok);
+        end
+      end
+
+      // Handshake cycles, sampled at each edge with the values the DUT sees there
+      begin
+        int n;
+        n = 0;
+        forever begin
+          @(posedge clk);
+          if (rst_n !== 1'b1) break;
+          if (arvalid && arready === 1'b1 && ar_cycle < 0) ar_cycle = cycle;
+          if (awvalid && awready === 1'b1 && aw_cycle < 0) aw_cycle = cycle;
+          if (wvalid && wready === 1'b1 && w_cycle < 0) w_cycle = cycle;
+          if (rvalid === 1'b1 && r_cycle < 0) r_cycle = cycle;
+          if (bvalid === 1'b1 && b_cycle < 0) b_cycle = cycle;
+          if (r_cycle >= 0 && b_cycle >= 0) break;
+          if (++n > 2 * Timeout) break;
+        end
+      end
+    join
+    random_delays = keep;
+    release_bus();
+    aw_at = (ar_cycle < 0 || aw_cycle < 0) ? -1 : int'(aw_cycle - ar_cycle);
+    w_at  = (ar_cycle < 0 || w_cycle < 0) ? -1 : int'(w_cycle - ar_cycle);
+    r_at  = (ar_cycle < 0 || r_cycle < 0) ? -1 : int'(r_cycle - ar_cycle);
+    b_at  = (ar_cycle < 0 || b_cycle < 0) ? -1 : int'(b_cycle - ar_cycle);
+  endtask
 endmodule
