@@ -187,11 +187,15 @@ module gctp_matrix_chk #(
       host_valid
   ) |-> ##[0:ACK_LIMIT] host_ack);
 
+  // host_wdata is checked under writes alone, because the control port's write buffer takes a
+  // queued write's data while a read waits.
   a_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && host_valid && !host_ack |=> host_valid && $stable(
-      {host_write, host_addr, host_wdata}
-  ));
+      {host_write, host_addr}
+  ) && (!host_write || $stable(
+      host_wdata
+  )));
 
   a_valid_drops :
   assert property (@(posedge clk) disable iff (!rst_n) host_ack |=> !host_valid);
