@@ -637,6 +637,17 @@ Tests
      - the model against hand-worked cases
      - none
      - the model's own reading of the rules
+   * - ``host_overlap``, ``sa_host_overlap``
+     - a read of every register and table that a unit answers over a host table bus (term selects
+       and tables, item tables, bunch-group maps, prescales and cuts, ``PS_SEED``, ``HOT_THRESH``,
+       ``HOT_FLAG``, ``HOT_MASK``, and in the stand-alone build the ``SA_*`` registers and
+       ``PATTERN``), each with a ``SCRATCH`` write whose address and data handshakes both come 1,
+       2, 3 and 4 cycles after the read's address handshake, at the central layout size and in
+       the full-size stand-alone build. ``host_overlap_tables`` writes another entry of the table
+       that is read instead, and reads the written entries back
+     - for every register and table, a write taken while its unit's access is open
+     - read data against the model, ``SCRATCH`` read back after every pair, ``RVALID`` after the
+       write's handshakes and before ``BVALID``, write data held at a unit only under a write
 
 Hot-item rule
 ~~~~~~~~~~~~~
