@@ -639,7 +639,8 @@ protection signals are not present). Address bits 1:0 are ignored.
 - A read of an unmapped address returns SLVERR with data 0. A write to an unmapped or read-only
   address returns SLVERR and changes nothing.
 - Table accesses are performed in the table's host phases and answered when done, after at most two
-  crossings outside the hold window. The ``ITEM_PRESCALE`` write is answered after its cut is computed.
+  crossings outside the hold window, counted from the answer of the access ahead when one waits for
+  another. The ``ITEM_PRESCALE`` write is answered after its cut is computed.
 
 ``irq`` is a level output: the OR of ``STATUS`` AND ``IRQ_MASK``, with no lag. An event in the same
 cycle as a write of 1 to clear its ``STATUS`` or ``ALIGN_ERRFLAGS`` bit leaves the bit set. A hardware

@@ -3196,12 +3196,18 @@ class Model:
                 self.error("%s taken in at cycle %d, more than a crossing before the host hold "
                            "window (cycle %d), was held to cycle %d" % (what, issue, ws + 1, time))
 
-        for issue, time, what in self.table_accesses:
+        # An access that waits behind another is counted from that one's answer.
+        ahead = None
+        for issue, time, what in sorted(self.table_accesses):
+            start = issue if ahead is None else max(issue, ahead)
+            ahead = time if ahead is None else max(ahead, time)
             if issue < seg.t0:
                 continue
-            busy = time - issue
+            if start > issue:
+                self.bump("table_accesses_queued")
+            busy = time - start
             for ws, we in windows:
-                busy -= max(0, min(time, we + 1) - max(issue, ws + 1))
+                busy -= max(0, min(time, we + 1) - max(start, ws + 1))
             if busy > ACCESS_LIMIT:
                 self.error("%s took %d cycles outside the hold window (issued %d, answered %d)"
                            % (what, busy, issue, time))

@@ -285,8 +285,3 @@ clock-domain crossings or glitches, because both clocks are listed.
 - The top-level testbench registers the hot-item scenarios after its main block, so that adding
   them left the random stream of every earlier scenario as it was. A scenario registered before
   the main block changes the stimulus of every random scenario of the same seed.
-- `host_overlap_tables` fails in the model: an `ITEM_PRESCALE` write taken while a read of the
-  prescaler is open is answered 27 cycles after its handshakes (9 of them waiting for the read),
-  and the model allows a table access two crossings and 6 cycles from its handshakes. The
-  specification says accesses are served one at a time, but not where the two-crossing bound
-  of a queued access starts. Read data and writes are right in that run.
