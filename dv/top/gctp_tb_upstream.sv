@@ -21,6 +21,8 @@ module gctp_tb_upstream
   int drop_words;  // words left out on the link
   int bad_type_words;  // words without L1A sent with a nonzero trigger type
   int double_words;  // words followed by another 2 to 6 cycles later, in this crossing or the next
+  int stray_bcr_crossing = -1;  // a second BCR on the event of this number
+  int stray_bcrs;  // stray BCRs left to send, one per orbit
   bit stopped;
 
   // STATE
@@ -92,6 +94,10 @@ module gctp_tb_upstream
     if (x == bcr_crossing) begin
       word[11] = 1'b1;
       bcrs++;
+    end
+    if (stray_bcrs > 0 && x == stray_bcr_crossing) begin
+      word[11] = 1'b1;
+      stray_bcrs--;
     end
     if (ecr_request && x == ecr_crossing) begin
       word[12] = 1'b1;
