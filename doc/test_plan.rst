@@ -633,6 +633,18 @@ Tests
      - those of ``top_pnr_gate_level``, 500 pattern events, 5 slave L1As, an upstream lock, 10
        ``busy_out`` edges
      - as ``top_pnr_gate_level``, with the pattern generator and slave mode
+   * - ``sa_stray_bcr``
+     - slave mode at the stand-alone layout size behind an upstream processor that sends its BCR
+       on crossing B, only the orbit-error busy enabled, ``TIM_CTRL.relock_count`` 2; a stray BCR
+       64 crossings after the good one, another 64 crossings before it, then a stray BCR on
+       B + 64 in each of six orbits; the block read back with counters and bins
+     - 8 early orbits, 8 upstream lock losses and regains, 200 orbit-busy vetoes of TAP events,
+       100 slave L1As, 50 records
+     - each upstream BCR word makes its own orbit pulse while another is due, so the good pulse
+       still comes, with one early orbit per stray BCR and no missing orbit or re-lock (also
+       checked by the scenario on ``MISSING_ORBITS`` and ``RELOCKS``); ``STATUS``, the
+       orbit-error busy in ``busy_out`` and the counters, and the crossing numbers of timing
+       words, records and bins
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
