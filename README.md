@@ -249,10 +249,6 @@ clock-domain crossings or glitches, because both clocks are listed.
 - The CI seeds of `sa_random` and `sa_count_random` use blocks of 2 to 3 orbits. Blocks of 2 to 10
   orbits run in `make test-long`.
 - No proof covers the stand-alone build's pattern generator or slave mode.
-- `sa_stray_bcr` fails. In slave mode an upstream BCR word replaces the orbit pulse that an
-  earlier BCR word still has due, so a stray BCR 64 crossings after the good one gives a missing
-  orbit and a stray BCR every orbit makes the counter re-lock to it, while one 64 crossings before
-  the good one gives no early orbit.
 - In the formal build (12-crossing orbit) the host hold window leaves two crossings per orbit for
   table and shadow writes, and a block lasts at least two orbits because the drain outlasts the
   first decision point.
