@@ -638,7 +638,7 @@ Tests
        on crossing B, only the orbit-error busy enabled, ``TIM_CTRL.relock_count`` 2; a stray BCR
        64 crossings after the good one, another 64 crossings before it, then a stray BCR on
        B + 64 in each of six orbits; the block read back with counters and bins
-     - 8 early orbits, 8 upstream lock losses and regains, 200 orbit-busy vetoes of TAP events,
+     - 8 early orbits, 8 upstream lock losses and regains, 500 orbit-busy vetoes of TAP events,
        100 slave L1As, 50 records
      - each upstream BCR word makes its own orbit pulse while another is due, so the good pulse
        still comes, with one early orbit per stray BCR and no missing orbit or re-lock (also

@@ -3271,7 +3271,7 @@ COVER_GOALS = {
     "sa_slave_lock_l1a": {"upstream_locks": 1, "upstream_dropped": 1, "records": 2,
                           "records_window_2": 2},
     "sa_stray_bcr": {"early_orbits": 8, "upstream_bcr_pulses": 20, "upstream_lock_lost": 8,
-                     "upstream_lock_regained": 8, "veto_source_6": 200, "slave_l1a": 100,
+                     "upstream_lock_regained": 8, "veto_source_6": 500, "slave_l1a": 100,
                      "records": 50},
     # HOT-ITEM RULE
     "hot_trip": {"hot_trips": 5, "hot_raised_blocks": 2, "hot_raised_tbp": 100,
