@@ -998,4 +998,5 @@ module tb;
   `include "tb_hot_random.svh"
   `include "tb_bunch_tav.svh"
   `include "tb_host_overlap.svh"
+  `include "tb_slave_bcr.svh"
 endmodule
