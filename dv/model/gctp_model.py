@@ -1050,16 +1050,26 @@ class Model:
                 error = False
 
                 # LB DECISION
+                # A re-lock candidate at ORBIT-3 to ORBIT-1 whose next pulse re-locks defers the
+                # boundary to a later decision point. The candidate is taken as it stands before
+                # this cycle's pulse.
                 if x == self.b.orbit - DECIDE_BEFORE and not self.decided:
                     lb_orbits = max(1, self.regs.get("LB_ORBITS"))
                     due = self.close_pending or (self.regs.get("LB_CTRL") & 1
                                                  and orbits_in_block >= lb_orbits)
+                    threshold = self.regs.get("TIM_CTRL") & 0xF
+                    armed = (threshold != 0 and cand is not None
+                             and cand[0] >= self.b.orbit - DECIDE_BEFORE
+                             and cand[1] >= threshold - 1)
+                    self.waiting = False
                     if due:
                         drained = self._drain_ended(k)
                         if self.unreleased or not drained:
                             self.waiting = True
                             self.bump("boundary_waits")
                             self._status_set(ST_BOUNDARY_WAITING, tp)
+                        elif armed:
+                            self.bump("decision_deferred_relock")
                         else:
                             self.decided = True
                             self.decided_at = tp
@@ -3288,6 +3298,8 @@ COVER_GOALS = {
     "gate_level": {"boundaries": 3, "crossings_compared": 3000, "table_writes": 1000, "l1a": 40,
                    "records": 30, "veto_source_0": 10, "veto_source_2": 10, "veto_source_3": 10,
                    "mon_closed_beats": 1500, "mon_packed_beats": 6144, "factor_checks": 1},
+    "relock_decision": {"decision_deferred_relock": 5, "relocks": 5, "relock_blocked": 3,
+                        "boundaries": 15},
 }
 
 # Goals of the per-bunch TAV counts. They hold for logs with 25-bit monitoring addresses (seven

@@ -578,6 +578,33 @@ class ModelTests(unittest.TestCase):
         self.assertEqual(m.x[b.event_crossing(4, 100)], 0)
         self.assertEqual(m.x[b.event_crossing(3, 100)], 100)
 
+    def test_armed_relock_defers_the_boundary(self):
+        # one-orbit automatic blocks, each released at once; the pulse moves to ORBIT - back
+        for count, back in ((1, 2), (3, 2), (1, 1), (1, 3)):
+            with self.subTest(count=count, back=back):
+                relock_orbit = max(count, 2)
+                b = Bench(orbits=relock_orbit + 2)
+                b.reg("TIM_CTRL", count)
+                b.reg("LB_CTRL", 1)
+                for orbit in range(1, relock_orbit + 2):
+                    b.missing_pulse.add(b.event_crossing(orbit + 1, 0))
+                    b.extra_pulse.add(b.event_crossing(orbit, ORBIT - back))
+                    b.reg("LB_CMD", 2, at=b.cycle(b.event_crossing(orbit, 100)))
+                m, _, _ = run_model(b)
+                self.assertEqual(errors(m), [])
+                k_relock = b.event_crossing(relock_orbit, ORBIT - back)
+                self.assertEqual(m.x[k_relock], 0)
+                self.assertEqual(m.hist["RELOCKS"][-1], 1)
+                self.assertEqual(m.hist["EARLY_ORBITS"][-1], relock_orbit)
+                self.assertEqual(m.hist["MISSING_ORBITS"][-1], relock_orbit - 1)
+                self.assertEqual(m.cover["decision_deferred_relock"], 1)
+                self.assertEqual(m.cover.get("relock_blocked", 0), int(count == 1))
+                self.assertFalse((m.hist["LB_STATUS"] & 1).any())
+                starts = [b.lock_crossing()] + [b.event_crossing(n, 0)
+                                                for n in range(1, relock_orbit + 1)]
+                self.assertEqual([blk.start for blk in m.blocks],
+                                 starts + [k_relock + ORBIT])
+
     def test_pulse_with_first_strobe_is_ignored(self):
         b = Bench(orbits=2)
         b.extra_pulse.add(0)
