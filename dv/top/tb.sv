@@ -997,4 +997,5 @@ module tb;
   `include "tb_hot_items.svh"
   `include "tb_hot_random.svh"
   `include "tb_bunch_tav.svh"
+  `include "tb_relock.svh"
 endmodule
