@@ -633,6 +633,18 @@ Tests
      - those of ``top_pnr_gate_level``, 500 pattern events, 5 slave L1As, an upstream lock, 10
        ``busy_out`` edges
      - as ``top_pnr_gate_level``, with the pattern generator and slave mode
+   * - ``relock_decision``, ``sa_pnr_relock_decision``
+     - the central and stand-alone cores at the layout size, one-orbit automatic blocks, each
+       closed block released as soon as ``LB_STATUS.unreleased`` reads 1. The orbit pulse moves to
+       flywheel crossing ORBIT-2 with ``TIM_CTRL.relock_count`` 1 and then 3, to ORBIT-1 with 1
+       and to ORBIT-3 with 2, then to ORBIT-3 with 1 while a close is requested in every orbit
+       instead. ``LB_STATUS`` is read after every decision point, and the timing registers,
+       ``LB_CLOSED_*``, a block record and the closed TAP counters in every orbit. The scenario
+       also fails when ``RELOCKS`` has not risen by one within max(count, 2) + 1 orbits
+     - 5 deferred decisions, 5 re-locks, 3 refused re-locks, 15 boundaries
+     - an armed re-lock candidate defers the boundary at a decision point and re-locks on its
+       next pulse, a re-lock refused in the orbit of a decided boundary, ``LB_STATUS.waiting``
+       left clear by a deferral
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
