@@ -310,3 +310,54 @@ bind gctp_timing gctp_timing_chk #(
     .m_tw_valid(m_tw_valid),
     .m_tw_data(m_tw_data)
 );
+
+// Deferral of the boundary decision by an armed re-lock.
+module gctp_timing_seq_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       decision_point,
+    input wire       due,
+    input wire       held_back,
+    input wire       relock_armed,
+    input wire       relock_now,
+    input wire       decided_reg,
+    input wire [6:0] arm_clear_reg,
+    input wire       close_pending_reg,
+    input wire       waiting_reg,
+    input wire       waiting_event_reg
+);
+
+  `include "gctp_defs.vh"
+
+  localparam integer RELOCK_WINDOW = (GCTP_DECIDE_BEFORE - 1) * GCTP_PHASES;  // to crossing ORBIT-1
+
+  wire deferred = decision_point && due && !held_back && relock_armed;
+
+  a_armed_not_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_point && relock_armed |=> !decided_reg && arm_clear_reg == 7'd0 &&
+      (close_pending_reg || !$past(
+      close_pending_reg
+  )));
+  a_deferral_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) deferred |=> !waiting_reg && !waiting_event_reg);
+
+  c_deferred_relock :
+  cover property (@(posedge clk) disable iff (!rst_n) deferred ##[0:RELOCK_WINDOW] relock_now);
+
+endmodule
+
+bind gctp_timing_seq gctp_timing_seq_chk u_timing_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .decision_point(decision_point),
+    .due(due),
+    .held_back(held_back),
+    .relock_armed(relock_armed),
+    .relock_now(relock_now),
+    .decided_reg(decided_reg),
+    .arm_clear_reg(arm_clear_reg),
+    .close_pending_reg(close_pending_reg),
+    .waiting_reg(waiting_reg),
+    .waiting_event_reg(waiting_event_reg)
+);

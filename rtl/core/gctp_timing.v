@@ -103,6 +103,7 @@ module gctp_timing #(
   wire zero_now;
   wire relock_now;
   wire relock_allow;
+  wire relock_armed;
   wire orbit_busy;
   wire [PARTS-1:0] ecr;
   wire [PARTS-1:0] guard;
@@ -131,6 +132,7 @@ module gctp_timing #(
       .wrap_next(wrap_next),
       .zero_now(zero_now),
       .relock_now(relock_now),
+      .relock_armed(relock_armed),
       .orbit_busy(orbit_busy),
       .host_hold(host_hold),
       .st_phase_errors(st_phase_errors),
@@ -155,6 +157,7 @@ module gctp_timing #(
       .at_decision(at_decision),
       .wrap_next(wrap_next),
       .relock_now(relock_now),
+      .relock_armed(relock_armed),
       .orbit_number(orbit_number),
       .relock_allow(relock_allow),
       .cnt_draining(cnt_draining),

@@ -28,6 +28,7 @@ module gctp_timing_orbit #(
     output wire        wrap_next,        // at last: the next crossing is numbered 0
     output wire        zero_now,         // at tick: this crossing is numbered 0
     output wire        relock_now,       // at tick
+    output wire        relock_armed,     // the candidate's next pulse re-locks
     output wire        orbit_busy,
     output wire        host_hold,
 
@@ -119,6 +120,7 @@ module gctp_timing_orbit #(
   reg [11:0] candidate_reg;
   reg [3:0] candidate_count_reg;
   reg candidate_match_reg;
+  reg candidate_late_reg;  // candidate at crossing ORBIT-3 or later
   reg busy_reg;
   reg hold_reg;
   reg [31:0] orbit_reg;
@@ -137,6 +139,12 @@ module gctp_timing_orbit #(
   wire relock_ready = (cfg_relock_count != 4'd0) && (candidate_count_new >= cfg_relock_count);
 
   assign relock_now = early_now && relock_ready && relock_allow;
+
+  // armed re-lock
+  // The sequencer reads this in the decision cycle, where the candidate still holds its state from
+  // before that cycle's pulse. The count is compared as if the next pulse joined.
+  assign relock_armed = candidate_late_reg && (candidate_count_reg != 4'd0) &&
+      (cfg_relock_count != 4'd0) && (candidate_count_joined >= cfg_relock_count);
 
   wire renumber_now = lock_now || relock_now;
   assign zero_now = renumber_now || (tick && at_zero_reg);
@@ -159,6 +167,7 @@ module gctp_timing_orbit #(
       candidate_reg       <= 12'd0;
       candidate_count_reg <= 4'd0;
       candidate_match_reg <= 1'b0;
+      candidate_late_reg  <= 1'b0;
       busy_reg            <= 1'b0;
       hold_reg            <= 1'b0;
       orbit_reg           <= 32'd0;
@@ -210,6 +219,7 @@ module gctp_timing_orbit #(
         if (early_now) begin
           candidate_reg       <= xing_reg;
           candidate_count_reg <= relock_now ? 4'd0 : candidate_count_new;
+          candidate_late_reg  <= xing_reg >= XING_DECIDE;
         end else if (pulse || stale_now) begin
           candidate_count_reg <= 4'd0;
         end

@@ -10,6 +10,7 @@ module gctp_timing_seq (
     input  wire        at_decision,
     input  wire        wrap_next,
     input  wire        relock_now,
+    input  wire        relock_armed,
     input  wire [31:0] orbit_number,
     output wire        relock_allow,
 
@@ -69,8 +70,11 @@ module gctp_timing_seq (
   wire        due = close_pending_reg || auto_due_reg;
   wire        decision_point = tick && at_decision;
   wire        held_back = unreleased_reg || cnt_draining;
-  wire        decide_now = decision_point && due && !held_back;
   wire        boundary = wrap_next && decided_reg;
+
+  // An armed re-lock defers the decision to a later orbit, so that a pulse moved into the last
+  // three crossings re-locks even when a boundary is due every orbit.
+  wire        decide_now = decision_point && due && !held_back && !relock_armed;
 
   // A re-lock in the decision cycle would renumber a crossing whose boundary is already taken.
   assign relock_allow = !decided_reg && !decide_now;
