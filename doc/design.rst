@@ -70,6 +70,19 @@ The orbit pulse is read in phase 0, so in a crossing where the crossing counter 
 phase 0. A unit that samples them in phase 0 of such a crossing sees the old values. ``blk_first`` is
 raised at block boundaries only, not at the crossing lock where block 0 starts.
 
+Inside ``gctp_timing`` the crossing counter (``gctp_timing_orbit``) and the block sequencer
+(``gctp_timing_seq``) meet at the decision:
+
+- ``relock_armed`` goes from the counter to the sequencer. It is high while the re-lock candidate
+  sits in crossing ORBIT-3, ORBIT-2 or ORBIT-1 and its next pulse would re-lock. The candidate
+  changes only in phase 0, so in the decision cycle the flag still shows the candidate from before
+  that cycle's pulse. The sequencer decides no boundary while it is high.
+- ``relock_allow`` goes back to the counter. It is low while a boundary is decided and in a decision
+  cycle that decides one, and a pulse that would re-lock then counts as early only.
+
+The candidate's phase test is registered with the candidate, so only the 4-bit compare of its count
+with ``TIM_CTRL.relock_count`` lies on the path into the decision and back into the re-lock.
+
 Streams
 -------
 

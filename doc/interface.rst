@@ -133,9 +133,15 @@ At phase 0 of every locked crossing, with flywheel number x:
   the candidate becomes x with count 1. When the count reaches ``TIM_CTRL.relock_count`` (1 to 15; 0
   never re-locks) the counter re-locks: this crossing is numbered 0 instead of x, it starts a new orbit,
   ``RELOCKS`` counts it and the candidate is cleared.
-- A re-lock is not taken while a block boundary is decided and not yet taken (see the block
-  sequencer), nor in the decision cycle itself; the pulse is then counted as early only, and the
-  candidate keeps its count, so the next pulse at that phase re-locks.
+- A re-lock is armed when the candidate phase is ORBIT-3, ORBIT-2 or ORBIT-1 and the candidate
+  count is at least ``TIM_CTRL.relock_count`` - 1, with ``relock_count`` not 0 and the count at
+  least 1, so that the next pulse at that phase re-locks. An armed re-lock defers the block
+  boundary decision (see *Luminosity blocks*).
+- A re-lock is not taken while a block boundary is decided and not yet taken, nor in a decision
+  cycle that decides a boundary. The pulse is then counted as early only, and the candidate keeps
+  its count. This happens only to a candidate that was not armed at the decision (for example with
+  ``relock_count`` = 1 and the first pulse at a new phase ORBIT-2), and the next pulse at that phase
+  re-locks.
 - A pulse that re-locks is also counted in ``EARLY_ORBITS``. A candidate whose phase passes without a
   pulse is dropped; a missing pulse at crossing 0 does not change the candidate.
 
@@ -529,15 +535,23 @@ closes only at an orbit boundary: the crossing numbered 0 is the first crossing 
 
 At phase 0 of each local crossing numbered ORBIT - 3 the sequencer decides whether the next crossing
 numbered 0 starts a new block. A boundary is decided when the block is due, the previous closed
-block has been released (or no block has closed since reset) and the drain of its counter set has
-ended (see the counters). The block is due when a close request is
+block has been released (or no block has closed since reset), the drain of its counter set has
+ended (see the counters) and no re-lock is armed (see *Phase and crossing lock*). The block is
+due when a close request is
 pending (``LB_CMD.close``) or when ``LB_CTRL.auto`` is set and the block already holds
 ``LB_ORBITS`` orbits counting the current one (a value of 0 acts as 1). Every orbit that starts in
 the block counts, also one started by a re-lock or one with a missing pulse. A due block that waits
 for release or for the drain sets ``LB_STATUS.waiting`` and, at every such decision point,
-``STATUS.boundary_waiting``, and is decided at the first decision point after both. A release
+``STATUS.boundary_waiting``, and is decided at the first decision point after both at which no
+re-lock is armed. A release
 written before the drain has ended is taken at once (``LB_STATUS.unreleased`` clears), and the next
-boundary still waits for the drain.
+boundary still waits for the drain. ``LB_STATUS.waiting`` is set or cleared at every decision point,
+by whether that decision found the block due and waiting.
+
+The re-lock candidate is taken as it stands at the start of the decision cycle, before any pulse of
+that cycle, with ``TIM_CTRL.relock_count`` of that cycle. While a re-lock is armed the block goes
+on, and its boundary is decided at a later decision point. This deferral does not set
+``LB_STATUS.waiting`` or ``STATUS.boundary_waiting`` and does not count as a boundary wait.
 
 At the decision the armed groups (``LB_ARM``) are latched and their bits cleared, and the close request
 is cleared. At the boundary:
