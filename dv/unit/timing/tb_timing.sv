@@ -29,6 +29,7 @@ module tb;
   localparam int DECIDE = ORBIT - 3;
   localparam int HOLD_FROM = ORBIT - 4;
   localparam int HOLD_TO = 5;
+  localparam int SHIFT_AT = (ORBIT > 200) ? 100 : HOLD_TO + 1;
   localparam int EVENTS = 64;  // model event ring, a power of two above the latency
   localparam int REGS_GROUP = 0;
   localparam longint CYCLES_PER_ORBIT = 10 * ORBIT;
@@ -230,6 +231,7 @@ module tb;
   bit m_close_pending;
   bit m_unreleased;
   bit m_waiting;
+  longint m_deferred_k;  // crossing of the last deferred decision
   bit [6:0] m_swap;
   longint m_swap_until;
   longint m_block;
@@ -270,6 +272,8 @@ module tb;
   longint c_locks;
   longint c_relock_blocked;
   longint c_relock_blocked_at_decision;
+  longint c_deferred;
+  longint c_deferred_relock;
   longint c_bcr_requested;
   longint c_ecr_requested;
   longint c_ecr_carried;
@@ -368,6 +372,7 @@ module tb;
     m_close_pending = 0;
     m_unreleased = 0;
     m_waiting = 0;
+    m_deferred_k = -1;
     m_swap = 0;
     m_swap_until = -1;
     m_block = 0;
@@ -449,13 +454,22 @@ module tb;
     missing = 0;
     renumbered = 0;
 
-    // the decision goes first: a re-lock is not taken while a boundary is decided
+    // The decision goes first: a re-lock is not taken while a boundary is decided. A candidate
+    // whose phase has passed since its last pulse is gone, and one from crossing ORBIT-3 on whose
+    // next pulse would re-lock defers the decision.
     if (m_xlock && m_fly == DECIDE) begin
       bit due;
+      bit armed;
       int wanted;
       wanted = (m_prev_lb_orbits == 0) ? 1 : m_prev_lb_orbits;
       due = m_close_pending || (m_prev_auto && m_block_orbits >= wanted);
-      if (due && !m_unreleased) begin
+      armed = m_cand_valid && (m_k - m_cand_k) <= ORBIT && m_cand >= DECIDE &&
+          cfg_relock_count != 0 && ((m_cand_count == 15) ? 15 : m_cand_count + 1) >= cfg_relock_count;
+      if (due && !m_unreleased && armed) begin
+        c_deferred++;
+        m_deferred_k = m_k;
+      end
+      if (due && !m_unreleased && !armed) begin
         if (m_close_pending) c_close_decided++;
         decision_now = 1;
         m_decided = 1;
@@ -464,8 +478,8 @@ module tb;
         m_close_pending = 0;
         m_waiting = 0;
       end else begin
-        m_waiting = due;
-        if (due) begin
+        m_waiting = due && m_unreleased;
+        if (m_waiting) begin
           x_waiting++;
           c_waited++;
         end
@@ -504,6 +518,7 @@ module tb;
         m_relocks++;
         x_relock++;
         m_cand_valid = 0;
+        if (m_fly >= DECIDE && m_k - m_deferred_k == m_fly - DECIDE) c_deferred_relock++;
       end else begin
         if (cfg_relock_count != 0 && count >= cfg_relock_count) begin
           c_relock_blocked++;
@@ -1027,6 +1042,40 @@ module tb;
     s_rate         = 0;
   endtask
 
+  // The machine moves in crossing SHIFT_AT so that its pulse comes with flywheel crossing
+  // ORBIT-shift, while a boundary is due every orbit. A pulse re-locks when its count reaches
+  // relock_count, except the first one, which meets a boundary decided with no candidate armed.
+  // The next decision is deferred, so the second pulse re-locks. The busy clears one orbit after
+  // the re-lock.
+  task automatic relock_near_decision(int count, int shift);
+    longint early;
+    longint missing;
+    longint relocks;
+    int pulses;
+    cfg_relock_count <= count;
+    cfg_lb_auto <= 1'b1;
+    cfg_lb_orbits <= 24'd1;
+    wait_orbits(2);
+    wait_crossing(SHIFT_AT, 5);
+    if (st_orbit_busy) $error("re-lock at ORBIT-%0d: orbit-error busy before the move", shift);
+    early   = st_early_orbits;
+    missing = st_missing_orbits;
+    relocks = st_relocks;
+    w_shift = shift;
+    pulses  = (count < 2) ? 2 : count;
+    wait_orbits(pulses + 2);
+    early   = st_early_orbits - early;
+    missing = st_missing_orbits - missing;
+    relocks = st_relocks - relocks;
+    $display("re-lock at ORBIT-%0d, relock_count %0d: EARLY +%0d, MISSING +%0d, RELOCKS +%0d",
+             shift, count, early, missing, relocks);
+    if (early != pulses || missing != pulses - 1 || relocks != 1 || st_orbit_busy) begin
+      errors++;
+      $error("re-lock at ORBIT-%0d, relock_count %0d: expected EARLY +%0d, MISSING +%0d, %s",
+             shift, count, pulses, pulses - 1, "RELOCKS +1 and the busy clear");
+    end
+  endtask
+
   int orbits_main;
   int seed;
 
@@ -1112,22 +1161,16 @@ module tb;
     cfg_relock_count <= 4'd4;
     wait_orbits(5);
 
-    // RE-LOCK WHILE A BOUNDARY IS DECIDED
-    // Blocks close every orbit, and the machine moves so that its pulse lands at crossing ORBIT-2,
-    // then at crossing ORBIT-3, in the cycle of the decision.
-    cfg_relock_count <= 4'd2;
+    // RE-LOCK NEAR THE DECISION
+    // Blocks of one orbit, each released as soon as it closes, with the pulse moved to crossing
+    // ORBIT-2, ORBIT-1 and ORBIT-3 (the decision cycle).
     s_release = 1;
-    s_release_max = 100;
-    for (int shift = 2; shift <= 3; shift++) begin
-      cfg_lb_auto   <= 1'b1;
-      cfg_lb_orbits <= 24'd1;
-      wait_orbits(2);
-      wait_crossing(10, 5);
-      w_shift = shift;
-      wait_orbits(4);
-      cfg_lb_auto <= 1'b0;
-      wait_orbits(4);
-    end
+    s_release_max = 1;
+    relock_near_decision(1, 2);
+    relock_near_decision(1, 1);
+    relock_near_decision(1, 3);
+    relock_near_decision(2, 1);
+    relock_near_decision(3, 2);
     s_release_max = 2 * CYCLES_PER_ORBIT;
 
     // SEQUENCER
@@ -1208,6 +1251,8 @@ module tb;
     $display(
         "locks %0d, early %0d, missing %0d, relocks %0d (blocked %0d, %0d in a decision cycle)",
         c_locks, x_early, x_missing, x_relock, c_relock_blocked, c_relock_blocked_at_decision);
+    $display("decisions deferred %0d, followed by their re-lock %0d", c_deferred,
+             c_deferred_relock);
     $display("phase errors %0d", x_phase_error);
     $display("blocks closed %0d (close requests %0d, waited %0d, REGS swaps %0d)", x_closed,
              c_close_decided, c_waited, c_boundary_swap_regs);
@@ -1221,6 +1266,7 @@ module tb;
     if (c_relock_blocked == 0) $error("coverage: no re-lock blocked by a decided boundary");
     if (c_relock_blocked_at_decision == 0)
       $error("coverage: no re-lock blocked in a decision cycle");
+    if (c_deferred_relock == 0) $error("coverage: no re-lock after a deferred decision");
     if (x_phase_error == 0) $error("coverage: no phase error");
     if (c_close_decided < 2 || c_waited == 0 || c_boundary_swap_regs == 0)
       $error("coverage: sequencer");
