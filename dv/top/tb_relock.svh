@@ -44,8 +44,8 @@ task automatic relock_orbit_reads();
   host.read(RegLbClosedOrbits, value);
 endtask
 
-// The pulse moves to local crossing ORBIT - back and stays there. A count of 1 re-locks on the
-// second pulse, since a boundary is decided in the orbit of the first.
+// The pulse moves to local crossing ORBIT - back and stays there. Under one-orbit blocks a count
+// of 1 re-locks on the second pulse, since a boundary is decided in the orbit of the first.
 task automatic relock_pulse_moves(int count, int back);
   logic [31:0] start, value;
   int orbits, limit;
@@ -118,6 +118,17 @@ task automatic scenario_relock_decision();
       relock_host_on = 0;
     end
   join
+  host.write(RegLbCmd, 2);
+  wait_orbits(1);
+
+  // A block that waits for its release is not deferred. LB_STATUS.waiting stays set while the
+  // pulse re-locks at once, and the first decision point that finds the block not due clears it.
+  host.write(RegLbCtrl, 1);
+  wait_orbits(2);
+  relock_pulse_moves(1, 2);
+  host.write(RegLbCtrl, 0);
+  repeat (2) relock_orbit_reads();
+  host.write(RegLbCmd, 2);
   wait_orbits(1);
 endtask
 `GCTP_RELOCK_SCENARIO(relock_decision)
