@@ -640,11 +640,14 @@ Tests
        and to ORBIT-3 with 2, then to ORBIT-3 with 1 while a close is requested in every orbit
        instead. ``LB_STATUS`` is read after every decision point, and the timing registers,
        ``LB_CLOSED_*``, a block record and the closed TAP counters in every orbit. The scenario
-       also fails when ``RELOCKS`` has not risen by one within max(count, 2) + 1 orbits
-     - 5 deferred decisions, 5 re-locks, 3 refused re-locks, 15 boundaries
+       also fails when ``RELOCKS`` has not risen by one within max(count, 2) + 1 orbits. Last,
+       the releases stop, the pulse moves to ORBIT-2 while the due block waits, and automatic
+       blocks are switched off
+     - 5 deferred decisions, 6 re-locks, 3 refused re-locks, 15 boundaries, 2 boundary waits
      - an armed re-lock candidate defers the boundary at a decision point and re-locks on its
        next pulse, a re-lock refused in the orbit of a decided boundary, ``LB_STATUS.waiting``
-       left clear by a deferral
+       left clear by a deferral, set while a waiting block re-locks and cleared by a decision
+       point that finds the block not due
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
