@@ -921,8 +921,9 @@ module tb;
   // Every scenario runs in a class of its own, so that Verilator builds each into its own
   // coroutine and source files instead of one coroutine for the whole suite, which the C++
   // compiler cannot optimize. `GCTP_SCENARIO(NAME) follows the task scenario_NAME() and registers
-  // it under NAME for +scenario=NAME. The layout-size builds run only the gate-level scenario and
-  // register no other, which keeps their Verilator builds small.
+  // it under NAME for +scenario=NAME. The layout-size builds of the gate-level test register only
+  // that scenario, and the stand-alone one also relock_decision, which keeps their Verilator
+  // builds small.
   virtual class gctp_scenario;
     pure virtual task run();
   endclass
