@@ -76,7 +76,8 @@ Inside ``gctp_timing`` the crossing counter (``gctp_timing_orbit``) and the bloc
 - ``relock_armed`` goes from the counter to the sequencer. It is high while the re-lock candidate
   sits in crossing ORBIT-3, ORBIT-2 or ORBIT-1 and its next pulse would re-lock. The candidate
   changes only in phase 0, so in the decision cycle the flag still shows the candidate from before
-  that cycle's pulse. The sequencer decides no boundary while it is high.
+  that cycle's pulse. While it is high the sequencer defers the decision, except at the decision
+  point right after a deferred one, which ``deferred_reg`` marks.
 - ``relock_allow`` goes back to the counter. It is low while a boundary is decided and in a decision
   cycle that decides one, and a pulse that would re-lock then counts as early only.
 

@@ -321,6 +321,7 @@ module gctp_timing_seq_chk (
     input wire       relock_armed,
     input wire       relock_now,
     input wire       decided_reg,
+    input wire       deferred_reg,
     input wire [6:0] arm_clear_reg,
     input wire       close_pending_reg,
     input wire       waiting_reg,
@@ -331,14 +332,18 @@ module gctp_timing_seq_chk (
 
   localparam integer RELOCK_WINDOW = (GCTP_DECIDE_BEFORE - 1) * GCTP_PHASES;  // to crossing ORBIT-1
 
-  wire deferred = decision_point && due && !held_back && relock_armed;
+  wire deferred = decision_point && due && !held_back && relock_armed && !deferred_reg;
 
   a_armed_not_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decision_point && relock_armed |=> !decided_reg && arm_clear_reg == 7'd0 &&
+      decision_point && relock_armed && !deferred_reg |=> !decided_reg && arm_clear_reg == 7'd0 &&
       (close_pending_reg || !$past(
       close_pending_reg
   )));
+  a_no_second_deferral :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_point && due && !held_back && deferred_reg |=> decided_reg);
+
   a_deferral_not_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) deferred |=> !waiting_reg && !waiting_event_reg);
 
@@ -356,6 +361,7 @@ bind gctp_timing_seq gctp_timing_seq_chk u_timing_seq_chk (
     .relock_armed(relock_armed),
     .relock_now(relock_now),
     .decided_reg(decided_reg),
+    .deferred_reg(deferred_reg),
     .arm_clear_reg(arm_clear_reg),
     .close_pending_reg(close_pending_reg),
     .waiting_reg(waiting_reg),

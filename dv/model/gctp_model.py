@@ -1009,6 +1009,7 @@ class Model:
         closed = (0, 0, 0)
         early = missing = relocks = 0
         cand = None
+        deferred = False
         ecr_pending = [None] * self.b.parts
         guard_window = [None] * self.b.parts  # (first, last) crossing of a pending ECR's window
         ecr_requested = [False] * self.b.parts
@@ -1052,9 +1053,11 @@ class Model:
 
                 # LB DECISION
                 # A re-lock candidate at ORBIT-3 to ORBIT-1 whose next pulse re-locks defers the
-                # boundary to a later decision point. The candidate is taken as it stands before
-                # this cycle's pulse.
+                # boundary by one orbit, never at two decision points in a row. The candidate is
+                # taken as it stands before this cycle's pulse.
                 if x == self.b.orbit - DECIDE_BEFORE and not self.decided:
+                    deferred_before = deferred
+                    deferred = False
                     lb_orbits = max(1, self.regs.get("LB_ORBITS"))
                     due = self.close_pending or (self.regs.get("LB_CTRL") & 1
                                                  and orbits_in_block >= lb_orbits)
@@ -1069,9 +1072,12 @@ class Model:
                             self.waiting = True
                             self.bump("boundary_waits")
                             self._status_set(ST_BOUNDARY_WAITING, tp)
-                        elif armed:
+                        elif armed and not deferred_before:
+                            deferred = True
                             self.bump("decision_deferred_relock")
                         else:
+                            if armed:
+                                self.bump("decision_after_deferral_armed")
                             self.decided = True
                             self.decided_at = tp
                             self.waiting = False

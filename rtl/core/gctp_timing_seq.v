@@ -48,6 +48,7 @@ module gctp_timing_seq (
   localparam [3:0] SWAP_CROSSINGS = GCTP_SWAP_AFTER[3:0];
 
   reg         decided_reg;
+  reg         deferred_reg;  // the last decision point deferred its boundary
   reg  [ 6:0] swap_reg;
   reg  [ 3:0] swap_left_reg;
   reg  [ 6:0] arm_clear_reg;
@@ -72,9 +73,12 @@ module gctp_timing_seq (
   wire        held_back = unreleased_reg || cnt_draining;
   wire        boundary = wrap_next && decided_reg;
 
-  // An armed re-lock defers the decision to a later orbit, so that a pulse moved into the last
-  // three crossings re-locks even when a boundary is due every orbit.
-  wire        decide_now = decision_point && due && !held_back && !relock_armed;
+  // An armed re-lock defers the decision by one orbit, so that a pulse moved into the last three
+  // crossings re-locks even when a boundary is due every orbit. The decision after a deferred one
+  // is never deferred, so pulses that hop between those crossings cannot hold a block open.
+  wire        ready = decision_point && due && !held_back;
+  wire        defer_now = ready && relock_armed && !deferred_reg;
+  wire        decide_now = ready && !defer_now;
 
   // A re-lock in the decision cycle would renumber a crossing whose boundary is already taken.
   assign relock_allow = !decided_reg && !decide_now;
@@ -82,6 +86,7 @@ module gctp_timing_seq (
   always @(posedge clk) begin
     if (!rst_n) begin
       decided_reg            <= 1'b0;
+      deferred_reg           <= 1'b0;
       swap_reg               <= 7'd0;
       swap_left_reg          <= 4'd0;
       arm_clear_reg          <= 7'd0;
@@ -108,7 +113,8 @@ module gctp_timing_seq (
       // requests
       close_pending_reg <= (close_pending_reg && !decide_now) || cmd_lb_close;
       if (decision_point) begin
-        waiting_reg <= due && held_back;
+        waiting_reg  <= due && held_back;
+        deferred_reg <= defer_now;
       end
 
       // decision
