@@ -408,3 +408,73 @@ change-over with the release handshake.
        (boundaries every 2 to 10 orbits with ECRs in the long runs ``top_count_random`` seed 2 and
        ``sa_count_random_long``), ``tav_whole_sets`` (whole sets through the port with the release
        handshake at the layout size; ``top_tav_whole_sets`` at full size in the long run)
+
+Reading of the built design
+---------------------------
+
+After the layout of the per-bunch TAV counts, the RTL, the checkers and the constraints were read
+again against the specification and the requirements, with concrete cases worked through the
+timing unit, the slave interface and the control port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With a boundary decided in every orbit (one-orbit blocks released at once, or a close
+       requested in every orbit), an orbit pulse moved to crossing ORBIT-2 or ORBIT-1, or to
+       ORBIT-3 when that decision decides a boundary, always arrives while a boundary is decided
+       and never re-locks. The crossing numbers stay off and the orbit-error busy never clears.
+     - serious
+     - A re-lock candidate in the last three crossings whose next pulse re-locks arms the re-lock,
+       and an armed re-lock defers the boundary decision by one orbit (specification, Phase and
+       crossing lock, Luminosity blocks).
+     - ``timing`` unit test (pulse moved to ORBIT-3, ORBIT-2 and ORBIT-1 with re-lock counts 1
+       to 3), ``relock_decision`` and ``sa_pnr_relock_decision``, ``a_armed_not_decided`` and
+       ``c_deferred_relock``
+   * - With the deferral above and ``TIM_CTRL.relock_count`` of 2, pulses that alternate between
+       ORBIT-2 and ORBIT-1 leave a fresh armed candidate at every decision that never re-locks, so
+       every decision is deferred and no block closes.
+     - serious
+     - The decision point after a deferred one is never deferred, so a block waits at most one
+       orbit for a re-lock.
+     - the hopping pulse in the ``timing`` unit test and in ``relock_decision``,
+       ``a_no_second_deferral``
+   * - In slave mode a second upstream BCR within an orbit reloads the single countdown of the
+       orbit pulse and drops the pulse still due, so a stray BCR makes a missing orbit, and a
+       stray BCR in every orbit re-locks the counter onto the stray phase.
+     - serious
+     - Every BCR word sets its own bit in a line of one bit per crossing ahead, so every pulse of
+       every word comes, and pulses that fall in one crossing make one.
+     - ``slave_if`` unit test (a stray BCR once and in every orbit, two pulses in one crossing),
+       ``sa_stray_bcr``, ``a_pulse_of_word`` and ``a_pulse_without_word``
+   * - The matrix checker's ``a_valid_held`` asks for stable write data while a read is open, and
+       the control port's write buffer takes a queued write's data in that time, so the
+       assertion fails on legal traffic (a table read with a write taken 1 to 4 cycles after its
+       address handshake).
+     - moderate
+     - Write data is checked under writes alone. No other unit's host checker had the same
+       form.
+     - ``host_overlap``, ``sa_host_overlap``, ``host_overlap_tables``
+   * - A table access that waits behind another had no stated start for its two-crossing bound,
+       and the model counted it from the handshakes.
+     - minor
+     - The bound counts from the answer of the access ahead (specification, Control port), in the
+       model too.
+     - ``host_overlap_tables``
+   * - The core clock was constrained at 2,500 ps, slower than the specified 400.8 MHz
+       (2,495 ps).
+     - moderate
+     - Every constraint file uses 2,495 ps, and synthesis and layout were run again.
+     - ``make synth``, ``make pnr``, unit synthesis
+   * - The Gray-coded reference count crosses into the core clock untimed, so a bit routed a
+       reference period late gives a count that is no Gray neighbour, and ``FREQ_COUNT`` is wrong
+       with ``FREQ_STATUS.valid`` set.
+     - serious
+     - The Gray bits are held to one core period from the source flop to the synchronizer's first
+       flop, clock latency left out. Only the two single-bit reset levels stay untimed.
+     - ``make pnr`` (the Gray paths reported at both corners, and the layout fails when one is
+       not held to its limit), ``make synth``
