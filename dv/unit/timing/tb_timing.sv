@@ -232,6 +232,7 @@ module tb;
   bit m_unreleased;
   bit m_waiting;
   longint m_deferred_k;  // crossing of the last deferred decision
+  bit m_deferred;  // the last decision point deferred its boundary
   bit [6:0] m_swap;
   longint m_swap_until;
   longint m_block;
@@ -274,6 +275,7 @@ module tb;
   longint c_relock_blocked_at_decision;
   longint c_deferred;
   longint c_deferred_relock;
+  longint c_decided_armed;
   longint c_bcr_requested;
   longint c_ecr_requested;
   longint c_ecr_carried;
@@ -373,6 +375,7 @@ module tb;
     m_unreleased = 0;
     m_waiting = 0;
     m_deferred_k = -1;
+    m_deferred = 0;
     m_swap = 0;
     m_swap_until = -1;
     m_block = 0;
@@ -456,20 +459,24 @@ module tb;
 
     // The decision goes first: a re-lock is not taken while a boundary is decided. A candidate
     // whose phase has passed since its last pulse is gone, and one from crossing ORBIT-3 on whose
-    // next pulse would re-lock defers the decision.
+    // next pulse would re-lock defers the decision, unless the previous decision point deferred.
     if (m_xlock && m_fly == DECIDE) begin
       bit due;
       bit armed;
+      bit deferred_before;
       int wanted;
       wanted = (m_prev_lb_orbits == 0) ? 1 : m_prev_lb_orbits;
       due = m_close_pending || (m_prev_auto && m_block_orbits >= wanted);
       armed = m_cand_valid && (m_k - m_cand_k) <= ORBIT && m_cand >= DECIDE &&
           cfg_relock_count != 0 && ((m_cand_count == 15) ? 15 : m_cand_count + 1) >= cfg_relock_count;
-      if (due && !m_unreleased && armed) begin
+      deferred_before = m_deferred;
+      m_deferred = due && !m_unreleased && armed && !deferred_before;
+      if (m_deferred) begin
         c_deferred++;
         m_deferred_k = m_k;
       end
-      if (due && !m_unreleased && !armed) begin
+      if (due && !m_unreleased && !m_deferred) begin
+        if (armed) c_decided_armed++;
         if (m_close_pending) c_close_decided++;
         decision_now = 1;
         m_decided = 1;
@@ -1076,6 +1083,55 @@ module tb;
     end
   endtask
 
+  // For eight orbits the pulse leaves crossing 0 and comes at ORBIT-2 and ORBIT-1 in turn, under
+  // relock_count 2. Each pulse starts a fresh candidate of count 1, so every decision point after
+  // the first finds a re-lock armed that never comes. Only every other decision may be deferred,
+  // so a due block closes at least every second orbit.
+  task automatic pulse_hops(bit by_close);
+    longint early;
+    longint missing;
+    longint relocks;
+    longint first_block;
+    longint block;
+    int quiet;
+    cfg_relock_count <= 4'd2;
+    cfg_lb_auto <= !by_close;
+    cfg_lb_orbits <= 24'd1;
+    wait_orbits(2);
+    wait_crossing(SHIFT_AT, 5);
+    if (st_orbit_busy) $error("hopping pulse: orbit-error busy before the first hop");
+    early = st_early_orbits;
+    missing = st_missing_orbits;
+    relocks = st_relocks;
+    first_block = blk_number;
+    block = blk_number;
+    quiet = 0;
+    for (int n = 0; n < 8; n++) begin
+      w_skip_pulse = 1;
+      w_early_at   = ORBIT - 2 + n % 2;
+      if (by_close) s_close_wanted = 1;
+      wait_crossing(SHIFT_AT, 5);
+      quiet = (blk_number == block) ? quiet + 1 : 0;
+      block = blk_number;
+      if (quiet >= 2) begin
+        errors++;
+        $error("hopping pulse (%s): no block closed in orbits %0d and %0d",
+               by_close ? "close requests" : "automatic blocks", n - 1, n);
+      end
+    end
+    early   = st_early_orbits - early;
+    missing = st_missing_orbits - missing;
+    relocks = st_relocks - relocks;
+    $display("hopping pulse (%s): blocks +%0d, EARLY +%0d, MISSING +%0d, RELOCKS +%0d",
+             by_close ? "close requests" : "automatic blocks", blk_number - first_block, early,
+             missing, relocks);
+    if (blk_number - first_block < 4 || early != 8 || missing != 8 || relocks != 0) begin
+      errors++;
+      $error("hopping pulse: expected at least 4 blocks, EARLY +8, MISSING +8 and RELOCKS +0");
+    end
+    wait_orbits(2);
+  endtask
+
   int orbits_main;
   int seed;
 
@@ -1171,6 +1227,8 @@ module tb;
     relock_near_decision(1, 3);
     relock_near_decision(2, 1);
     relock_near_decision(3, 2);
+    pulse_hops(0);
+    pulse_hops(1);
     s_release_max = 2 * CYCLES_PER_ORBIT;
 
     // SEQUENCER
@@ -1251,8 +1309,8 @@ module tb;
     $display(
         "locks %0d, early %0d, missing %0d, relocks %0d (blocked %0d, %0d in a decision cycle)",
         c_locks, x_early, x_missing, x_relock, c_relock_blocked, c_relock_blocked_at_decision);
-    $display("decisions deferred %0d, followed by their re-lock %0d", c_deferred,
-             c_deferred_relock);
+    $display("decisions deferred %0d, followed by their re-lock %0d, decided while armed %0d",
+             c_deferred, c_deferred_relock, c_decided_armed);
     $display("phase errors %0d", x_phase_error);
     $display("blocks closed %0d (close requests %0d, waited %0d, REGS swaps %0d)", x_closed,
              c_close_decided, c_waited, c_boundary_swap_regs);
@@ -1267,6 +1325,7 @@ module tb;
     if (c_relock_blocked_at_decision == 0)
       $error("coverage: no re-lock blocked in a decision cycle");
     if (c_deferred_relock == 0) $error("coverage: no re-lock after a deferred decision");
+    if (c_decided_armed == 0) $error("coverage: no decision with a re-lock armed");
     if (x_phase_error == 0) $error("coverage: no phase error");
     if (c_close_decided < 2 || c_waited == 0 || c_boundary_swap_regs == 0)
       $error("coverage: sequencer");
