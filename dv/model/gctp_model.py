@@ -3328,7 +3328,7 @@ COVER_GOALS = {
                    "records": 30, "veto_source_0": 10, "veto_source_2": 10, "veto_source_3": 10,
                    "mon_closed_beats": 1500, "mon_packed_beats": 6144, "factor_checks": 1},
     "relock_decision": {"decision_deferred_relock": 5, "relocks": 6, "relock_blocked": 3,
-                        "boundaries": 15, "boundary_waits": 2},
+                        "boundaries": 15, "boundary_waits": 2, "decision_after_deferral_armed": 3},
 }
 
 # Goals of the per-bunch TAV counts. They hold for logs with 25-bit monitoring addresses (seven

@@ -75,6 +75,28 @@ task automatic relock_pulse_moves(int count, int back);
   for (int q = 0; q < PARTS; q++) host.read_burst(MonClosed + 25'(8 * (1024 + q)), 0, 4'(q));
 endtask
 
+// For a number of orbits the pulse leaves crossing 0 and comes at ORBIT-2 and ORBIT-1 in turn, with
+// the regular pulse position kept so that the link tags stay in the core's numbering. Each pulse
+// starts a fresh candidate of count 1, so under relock_count 2 a re-lock is armed at every decision
+// point after the first and never comes. Only every other decision may be deferred.
+task automatic relock_pulse_hops(int orbits);
+  logic [31:0] start_relocks, start_block, relocks, block;
+  wait_crossing(100);
+  host.read(RegRelocks, start_relocks);
+  host.read(RegLbNumber, start_block);
+  for (int n = 0; n < orbits; n++) begin
+    u_beam.miss_next = 1;
+    u_beam.early_at  = (u_beam.pulse_at + ORBIT - 2 + n % 2) % ORBIT;
+    relock_orbit_reads();
+  end
+  host.read(RegRelocks, relocks);
+  host.read(RegLbNumber, block);
+  if (relocks != start_relocks || block - start_block < orbits / 2) begin
+    tb_error($sformatf("hopping pulse: RELOCKS %0d to %0d, LB_NUMBER %0d to %0d over %0d orbits",
+                       start_relocks, relocks, start_block, block, orbits));
+  end
+endtask
+
 task automatic scenario_relock_decision();
   releaser_on = 0;
 `ifdef GCTP_STANDALONE
@@ -130,6 +152,24 @@ task automatic scenario_relock_decision();
   repeat (2) relock_orbit_reads();
   host.write(RegLbCmd, 2);
   wait_orbits(1);
+
+  // A pulse that hops between ORBIT-2 and ORBIT-1 under one-orbit blocks released at once still
+  // closes a block at least every second orbit, and never re-locks.
+  host.write(RegTimCtrl, 2);
+  host.write(RegLbCtrl, 1);
+  relock_host_on = 1;
+  fork
+    relock_host();
+    begin
+      wait_orbits(1);
+      relock_pulse_hops(8);
+      relock_host_on = 0;
+    end
+  join
+  host.write(RegLbCtrl, 0);
+  host.write(RegLbCmd, 2);
+  wait_orbits(2);
+  status_checks();
 endtask
 `GCTP_RELOCK_SCENARIO(relock_decision)
 `endif
