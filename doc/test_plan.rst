@@ -652,14 +652,19 @@ Tests
        and to ORBIT-3 with 2, then to ORBIT-3 with 1 while a close is requested in every orbit
        instead. ``LB_STATUS`` is read after every decision point, and the timing registers,
        ``LB_CLOSED_*``, a block record and the closed TAP counters in every orbit. The scenario
-       also fails when ``RELOCKS`` has not risen by one within max(count, 2) + 1 orbits. Last,
+       also fails when ``RELOCKS`` has not risen by one within max(count, 2) + 1 orbits. Then
        the releases stop, the pulse moves to ORBIT-2 while the due block waits, and automatic
-       blocks are switched off
-     - 5 deferred decisions, 6 re-locks, 3 refused re-locks, 15 boundaries, 2 boundary waits
+       blocks are switched off. Last, with ``relock_count`` 2 and the releases back, the pulse
+       leaves crossing 0 for eight orbits and comes at ORBIT-2 and ORBIT-1 in turn. The scenario
+       fails unless ``LB_NUMBER`` has risen by at least 4 over these orbits and ``RELOCKS`` has
+       not changed
+     - 5 deferred decisions, 6 re-locks, 3 refused re-locks, 15 boundaries, 2 boundary waits,
+       3 decisions with a re-lock armed right after a deferred one
      - an armed re-lock candidate defers the boundary at a decision point and re-locks on its
        next pulse, a re-lock refused in the orbit of a decided boundary, ``LB_STATUS.waiting``
        left clear by a deferral, set while a waiting block re-locks and cleared by a decision
-       point that finds the block not due
+       point that finds the block not due, and a block that a hopping pulse defers for one orbit
+       only, so that it still closes at least every second orbit
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
@@ -1146,6 +1151,23 @@ counts every cover property over all runs of the list, and it gives every count.
      - ``c_entries_full``
      - every entry of the TAV reader's buffer held
      - ``tav_port``
+   * - ``gctp_timing_chk``
+     - ``c_deferred_relock``
+     - a boundary decision deferred by an armed re-lock is followed by that re-lock by crossing
+       ORBIT-1 (in ``gctp_timing_seq_chk``)
+     - ``timing``
+   * - ``gctp_slave_if_chk``
+     - ``c_word_while_pending``
+     - an upstream BCR word arrives while the orbit pulse of an earlier one is still to come
+     - ``slave_if``
+   * - ``gctp_slave_if_chk``
+     - ``c_pulse_while_pending``
+     - an orbit pulse is due while a later BCR word waits for its own
+     - ``slave_if``
+   * - ``gctp_slave_if_chk``
+     - ``c_pulses_merged``
+     - the pulses of two BCR words fall due on one crossing and make one orbit pulse
+     - ``slave_if``
 
 A goal that is not reached fails the target unless the table below lists it, as
 ``SCENARIO.GOAL`` or ``CHECKER.LABEL``, with the reason it cannot be reached in CI.
