@@ -293,9 +293,12 @@ Tests
        to 7 of the decision crossing of event n vetoes n + 1, in phase 8 or 9 first n + 2
    * - ``top_ecr_guard``
      - periodic ECRs, a requested ECR near crossing 0, a guard window running past the orbit end,
-       ``L1ID`` read around the ECR
-     - 6 ECRs, 20 guard vetoes, 20 status reads
-     - ECR decision at crossing 0, guard window, L1ID after an ECR
+       ``L1ID`` read around the ECR; last, a re-lock at ORBIT-2 cancels a requested ECR at ORBIT-1
+       whose guard window has begun
+     - 6 ECRs, 20 guard vetoes, 20 status reads, one guard window cut by a re-lock, one request
+       carried over a re-lock
+     - ECR decision at crossing 0, guard window, L1ID after an ECR; the window of a cancelled ECR
+       ends at the re-lock and its request goes out in the next orbit
    * - ``top_l1a_ecr_boundary``
      - automatic blocks every orbit, ECR at crossing 0 every orbit, item tables swapped every block
      - 2 crossings with an L1A, an ECR and a block boundary together

@@ -495,6 +495,18 @@ task automatic scenario_ecr_guard();
   end
   write_timed(RegEcrCtrl, 0);
   wait_orbits(1);
+
+  // A re-lock at ORBIT-2 cancels a requested ECR at ORBIT-1 whose guard window has begun. The
+  // window ends at the re-lock, and the request goes out in the next orbit.
+  host.write(RegTimCtrl, 1);
+  host.write(RegEcrCtrl, (ORBIT - 1) | 1 << 17);
+  wait_orbits(1);
+  wait_crossing(100);
+  u_beam.pulse_at = (u_beam.pulse_at + ORBIT - 2) % ORBIT;
+  wait_orbits(3);
+  host.read(RegRelocks, value);
+  if (value != 1) tb_error($sformatf("RELOCKS %0d after one moved pulse, expected 1", value));
+  status_checks();
 endtask
 `GCTP_SCENARIO(ecr_guard)
 

@@ -284,9 +284,8 @@ clock-domain crossings or glitches, because both clocks are listed.
   and the coverage report names the reader's cover property after the first.
 - Re-lock and slave-mode cases: `relock_decision` and `sa_stray_bcr` run at the layout size
   (256-crossing orbit) only, so the stray-BCR case was not run at full size. Two upstream pulses
-  falling in one crossing are reached in the `slave_if` unit test only. No test re-locks while an
-  ECR is pending, so the rule that the cancelled ECR's guard window ends at the re-lock is in the
-  specification and the model but is not exercised.
+  falling in one crossing are reached in the `slave_if` unit test only. A re-lock that cancels a
+  pending ECR is reached once, in `top_ecr_guard`, for a requested ECR on one partition.
 - Reads under a write (`host_overlap`) run in the central build at the layout size and in the
   full-size stand-alone build, not at the formal size, which has no top-level testbench.
 - The top-level testbench registers the hot-item scenarios after its main block, so that adding
