@@ -188,11 +188,12 @@ def check_output(text, returncode, timed_out, timeout, need_pass):
 def pin_worker():
     """Holds the calling worker thread to a CPU of its own, and with it every process the thread
     starts. A simulation runs a second thread that mostly waits for the first, and unpinned it
-    takes a CPU of its own, which doubles the CPU time and saves little wall time."""
+    takes a CPU of its own, which doubles the CPU time and saves little wall time. The first CPU
+    depends on the process number, so that runners started side by side do not all share one."""
     with PIN_LOCK:
         number = next(PIN_NUMBERS)
     cpus = sorted(os.sched_getaffinity(0))
-    os.sched_setaffinity(0, {cpus[number % len(cpus)]})
+    os.sched_setaffinity(0, {cpus[(os.getpid() + number) % len(cpus)]})
 
 
 PIN_NUMBERS = itertools.count()
