@@ -140,9 +140,9 @@ At phase 0 of every locked crossing, with flywheel number x:
   boundary decision (see *Luminosity blocks*).
 - A re-lock is not taken while a block boundary is decided and not yet taken, nor in a decision
   cycle that decides a boundary. The pulse is then counted as early only, and the candidate keeps
-  its count. This happens only to a candidate that was not armed at the decision, or whose decision
-  followed a deferred one (for example with ``relock_count`` = 1 and the first pulse at a new phase
-  ORBIT-2), and a later pulse at that phase re-locks.
+  its count. This happens only to a candidate that was not armed at the decision (for example with
+  ``relock_count`` = 1 and the first pulse at a new phase ORBIT-2) or whose decision followed a
+  deferred one, and a later pulse at that phase re-locks.
 - A pulse that re-locks is also counted in ``EARLY_ORBITS``. A candidate whose phase passes without a
   pulse is dropped; a missing pulse at crossing 0 does not change the candidate.
 
@@ -541,14 +541,12 @@ At phase 0 of each local crossing numbered ORBIT - 3 the sequencer decides wheth
 numbered 0 starts a new block. A boundary is decided when the block is due, the previous closed
 block has been released (or no block has closed since reset), the drain of its counter set has
 ended (see the counters) and no re-lock defers it (see below). The block is due when a close
-request is
-pending (``LB_CMD.close``) or when ``LB_CTRL.auto`` is set and the block already holds
+request is pending (``LB_CMD.close``) or when ``LB_CTRL.auto`` is set and the block already holds
 ``LB_ORBITS`` orbits counting the current one (a value of 0 acts as 1). Every orbit that starts in
 the block counts, also one started by a re-lock or one with a missing pulse. A due block that waits
 for release or for the drain sets ``LB_STATUS.waiting`` and, at every such decision point,
 ``STATUS.boundary_waiting``, and is decided at the first decision point after both that no
-re-lock defers. A release
-written before the drain has ended is taken at once (``LB_STATUS.unreleased`` clears), and the next
+re-lock defers. A release written before the drain has ended is taken at once (``LB_STATUS.unreleased`` clears), and the next
 boundary still waits for the drain. ``LB_STATUS.waiting`` is set or cleared at every decision point,
 by whether that decision found the block due and waiting.
 
