@@ -1,16 +1,23 @@
 # Times in ps, the unit of the standard-cell libraries.
 
 # CLOCKS
-set clk_period 2500
+set clk_period 2495
 set ref_period 10000
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# A unit with the reference clock (the monitors and the blocks above them) has its reference-domain
-# flops timed against it. As in the block's constraints, no path between the two clocks is timed.
+# A unit with the reference clock (the frequency meter and the blocks above it) has its
+# reference-domain flops timed against it. Its crossings are constrained as in the block's
+# constraints, which give the reasons.
 set ref_clock_ports [get_ports -quiet ref_clk]
 if {[llength $ref_clock_ports] > 0} {
   create_clock -name ref_clk -period $ref_period $ref_clock_ports
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks ref_clk]
+
+  set gray_starts [get_cells -hierarchical -quiet {*ref_gray_reg*}]
+  set gray_ends [get_cells -hierarchical -quiet {*u_gray_sync?meta_reg*}]
+  set level_ends [get_cells -hierarchical -quiet {*u_taken_sync?meta_reg* *u_reset_sync?meta_reg*}]
+  set_max_delay $clk_period -ignore_clock_latency -from $gray_starts -to $gray_ends
+  set_false_path -hold -from [get_clocks ref_clk] -to $gray_ends
+  set_false_path -from [get_clocks ref_clk] -to $level_ends
 }
 
 # PORT BUDGETS

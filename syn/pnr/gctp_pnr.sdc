@@ -1,13 +1,26 @@
 # CLOCKS
 # Times are in ps, the unit of the ASAP7 cell libraries.
-set clk_period 2500
+set clk_period 2495
 set ref_period 10000
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name ref_clk -period $ref_period [get_ports ref_clk]
 
-# The frequency meter passes its count into the core domain through synchronizers and a
-# handshake, so no path between the two clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks ref_clk]
+# CLOCK CROSSINGS
+# Three paths run from ref_clk to clk, all in the frequency meter, and none runs back:
+# - the Gray-coded reference count (ref_gray_reg) into the first flops of u_gray_sync
+# - the reset level that the reference counter took (ref_reset_reg) into u_taken_sync
+# - the reference reset port ref_rst_n into u_reset_sync
+# The Gray bits are held to a core period each, so that their skew stays well inside a reference
+# period and every sampled word is a real count or its neighbour. The limit leaves clock latency
+# out, and the crossing has no hold check. The two reset levels are single bits and are not timed.
+# Any other path between the clocks is timed as if synchronous, so a new crossing shows up in the
+# reports instead of passing unseen.
+set gray_starts [get_cells -hierarchical -quiet {*ref_gray_reg*}]
+set gray_ends [get_cells -hierarchical -quiet {*u_gray_sync?meta_reg*}]
+set level_ends [get_cells -hierarchical -quiet {*u_taken_sync?meta_reg* *u_reset_sync?meta_reg*}]
+set_max_delay $clk_period -ignore_clock_latency -from $gray_starts -to $gray_ends
+set_false_path -hold -from [get_clocks ref_clk] -to $gray_ends
+set_false_path -from [get_clocks ref_clk] -to $level_ends
 
 # PORT BUDGETS
 # A fifth of the period outside the block for setup, and a short minimum for hold.
