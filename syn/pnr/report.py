@@ -7,6 +7,10 @@ import sys
 from pathlib import Path
 
 
+# Bits of the frequency meter's Gray-coded reference count, each a path under the maximum delay
+GRAY_BITS = 32
+
+
 class ReportError(Exception):
     pass
 
@@ -22,15 +26,18 @@ def read_signoff(path):
             figures[words[0]] = int(words[1])
         elif len(words) == 2 and words[0] == "area_um2":
             figures[words[0]] = float(words[1])
-        elif len(words) == 3 and words[0] in ("setup_slack_ps", "hold_slack_ps"):
+        elif len(words) == 3 and words[0] in ("setup_slack_ps", "hold_slack_ps",
+                                              "gray_setup_slack_ps"):
             corners.setdefault(words[1], {})[words[0]] = float(words[2])
+        elif len(words) == 3 and words[0] == "gray_paths":
+            corners.setdefault(words[1], {})[words[0]] = int(words[2])
         else:
             raise ReportError(f"cannot read line '{line}' of {path}")
     for name in ("cells", "area_um2", "macros", "unrouted_nets"):
         if name not in figures:
             raise ReportError(f"no {name} in {path}")
     for corner in ("WC", "BC"):
-        for name in ("setup_slack_ps", "hold_slack_ps"):
+        for name in ("setup_slack_ps", "hold_slack_ps", "gray_paths"):
             if name not in corners.get(corner, {}):
                 raise ReportError(f"no {name} for corner {corner} in {path}")
     return figures, corners
@@ -113,6 +120,11 @@ def main():
             for name in ("setup_slack_ps", "hold_slack_ps"):
                 slack = corners[corner][name]
                 line(f"{corner} {name}", f"{slack:.1f}", slack >= 0.0)
+            paths = corners[corner]["gray_paths"]
+            line(f"{corner} gray_paths", paths, paths == GRAY_BITS)
+            if "gray_setup_slack_ps" in corners[corner]:
+                slack = corners[corner]["gray_setup_slack_ps"]
+                line(f"{corner} gray_setup_slack_ps", f"{slack:.1f}", slack >= 0.0)
         line("unrouted_nets", figures["unrouted_nets"], figures["unrouted_nets"] == 0)
     drc = read("drc_violations", read_drc, logs / "5_2_route.json")
     if drc is not None:
