@@ -99,6 +99,20 @@ report_checks -path_count 10 > [file join $out_dir paths.txt]
 report_checks -path_count 5000 -slack_max 200 -format end > [file join $out_dir endpoints.txt]
 report_cell_usage > [file join $out_dir cells.txt]
 
+# every timed path between two clocks, one line each
+set crossings [file join $out_dir crossings.txt]
+close [open $crossings w]
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if {[get_full_name $launch] ne [get_full_name $capture]} {
+      set channel [open $crossings a]
+      puts $channel "[get_full_name $launch] to [get_full_name $capture]"
+      close $channel
+      report_checks -from $launch -to $capture -path_count 5000 -format end >> $crossings
+    }
+  }
+}
+
 set slack [worst_slack]
 set cell_count [llength [get_cells *]]
 set macro_count [llength [get_cells -filter is_macro==true *]]
