@@ -70,6 +70,19 @@ The orbit pulse is read in phase 0, so in a crossing where the crossing counter 
 phase 0. A unit that samples them in phase 0 of such a crossing sees the old values. ``blk_first`` is
 raised at block boundaries only, not at the crossing lock where block 0 starts.
 
+Inside ``gctp_timing`` the crossing counter (``gctp_timing_orbit``) and the block sequencer
+(``gctp_timing_seq``) meet at the decision:
+
+- ``relock_armed`` goes from the counter to the sequencer. It is high while the re-lock candidate
+  sits in crossing ORBIT-3, ORBIT-2 or ORBIT-1 and its next pulse would re-lock. The candidate
+  changes only in phase 0, so in the decision cycle the flag still shows the candidate from before
+  that cycle's pulse. The sequencer decides no boundary while it is high.
+- ``relock_allow`` goes back to the counter. It is low while a boundary is decided and in a decision
+  cycle that decides one, and a pulse that would re-lock then counts as early only.
+
+The candidate's phase test is registered with the candidate, so only the 4-bit compare of its count
+with ``TIM_CTRL.relock_count`` lies on the path into the decision and back into the re-lock.
+
 Streams
 -------
 
@@ -186,7 +199,8 @@ table accesses and wait out the window.
 
 The stand-alone build has a second bus of the same kind, ``sa_host_*``, with one valid bit for
 ``gctp_slave_if`` (the registers 0x00C00 to 0x00CFF, served on the table path, so they wait out the
-hold window and ignore ``WSTRB``) and one for ``gctp_pattern_gen`` (0x50000 to 0x5FFFF). The register
+hold window and ignore ``WSTRB``, and their ``host_rdata`` is the value of the cycle before the ack)
+and one for ``gctp_pattern_gen`` (0x50000 to 0x5FFFF). The register
 block decodes them only when its ``SA_HOSTS`` parameter is set; in the central build they are
 unmapped.
 
@@ -726,3 +740,25 @@ pulse shorter than a core period that a reference edge catches restarts the coun
 core's own sample of the input can miss it. The reset therefore also crosses as the level that the
 counter took, registered on ``ref_clk``, which lasts a whole reference period. The synchronizers of the reference count are
 outside the core reset, so the first gate after a core reset starts from a settled count.
+
+Slave interface
+---------------
+
+``gctp_slave_if`` is in the stand-alone build only. It captures the upstream timing word of each
+crossing, presents it at phase 9 and applies it to event c-2 at phase 1 of crossing c, giving the
+veto unit the decision fields and the timing unit the BCR and ECR fields. It also tracks the upstream
+lock, serves the stand-alone registers other than the pattern table, and forms ``busy_out``.
+
+The orbit pulses that the upstream BCR asks for are kept in a pending line of ORBIT flops, one bit
+per crossing ahead:
+
+- a BCR word presented in crossing c sets bit d-1 at phase 1, through a decoder of ``distance_reg``;
+- the whole line shifts down by one at phase 9 of every crossing;
+- bit 0 is copied into ``pulse_due_reg`` at the shift, and ``orbit_pulse_sel`` takes that flop at
+  phase 0 of the next crossing, so only a flop feeds the orbit counter's increment.
+
+Every word sets its own bit, so a stray BCR cannot cancel a pulse that is already pending, and two
+words that ask for one crossing set one bit. The line is built from flops because all of it shifts
+at every crossing end. ``distance_reg`` is registered from ``SA_UPSTREAM`` a cycle ahead, which keeps
+the subtraction out of the decoder's path. The decoder and the shift then fit one cycle at the full
+orbit of 3,564 crossings (``make synth-gctp_slave_if``).

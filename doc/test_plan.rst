@@ -633,10 +633,48 @@ Tests
      - those of ``top_pnr_gate_level``, 500 pattern events, 5 slave L1As, an upstream lock, 10
        ``busy_out`` edges
      - as ``top_pnr_gate_level``, with the pattern generator and slave mode
+   * - ``sa_stray_bcr``
+     - slave mode at the stand-alone layout size behind an upstream processor that sends its BCR
+       on crossing B, only the orbit-error busy enabled, ``TIM_CTRL.relock_count`` 2; a stray BCR
+       64 crossings after the good one, another 64 crossings before it, then a stray BCR on
+       B + 64 in each of six orbits; the block read back with counters and bins
+     - 8 early orbits, 8 upstream lock losses and regains, 500 orbit-busy vetoes of TAP events,
+       100 slave L1As, 50 records
+     - each upstream BCR word makes its own orbit pulse while another is due, so the good pulse
+       still comes, with one early orbit per stray BCR and no missing orbit or re-lock (also
+       checked by the scenario on ``MISSING_ORBITS`` and ``RELOCKS``); ``STATUS``, the
+       orbit-error busy in ``busy_out`` and the counters, and the crossing numbers of timing
+       words, records and bins
+   * - ``relock_decision``, ``sa_pnr_relock_decision``
+     - the central and stand-alone cores at the layout size, one-orbit automatic blocks, each
+       closed block released as soon as ``LB_STATUS.unreleased`` reads 1. The orbit pulse moves to
+       flywheel crossing ORBIT-2 with ``TIM_CTRL.relock_count`` 1 and then 3, to ORBIT-1 with 1
+       and to ORBIT-3 with 2, then to ORBIT-3 with 1 while a close is requested in every orbit
+       instead. ``LB_STATUS`` is read after every decision point, and the timing registers,
+       ``LB_CLOSED_*``, a block record and the closed TAP counters in every orbit. The scenario
+       also fails when ``RELOCKS`` has not risen by one within max(count, 2) + 1 orbits. Last,
+       the releases stop, the pulse moves to ORBIT-2 while the due block waits, and automatic
+       blocks are switched off
+     - 5 deferred decisions, 6 re-locks, 3 refused re-locks, 15 boundaries, 2 boundary waits
+     - an armed re-lock candidate defers the boundary at a decision point and re-locks on its
+       next pulse, a re-lock refused in the orbit of a decided boundary, ``LB_STATUS.waiting``
+       left clear by a deferral, set while a waiting block re-locks and cleared by a decision
+       point that finds the block not due
    * - ``top_model_self``
      - the model against hand-worked cases
      - none
      - the model's own reading of the rules
+   * - ``host_overlap``, ``sa_host_overlap``
+     - a read of every register and table that a unit answers over a host table bus (term selects
+       and tables, item tables, bunch-group maps, prescales and cuts, ``PS_SEED``, ``HOT_THRESH``,
+       ``HOT_FLAG``, ``HOT_MASK``, and in the stand-alone build the ``SA_*`` registers and
+       ``PATTERN``), each with a ``SCRATCH`` write whose address and data handshakes both come 1,
+       2, 3 and 4 cycles after the read's address handshake, at the central layout size and in
+       the full-size stand-alone build. ``host_overlap_tables`` writes another entry of the table
+       that is read instead, and reads the written entries back
+     - for every register and table, a write taken while its unit's access is open
+     - read data against the model, ``SCRATCH`` read back after every pair, ``RVALID`` after the
+       write's handshakes and before ``BVALID``, write data held at a unit only under a write
 
 Hot-item rule
 ~~~~~~~~~~~~~
@@ -1588,7 +1626,8 @@ Where the specification leaves a choice, the model takes these readings:
 - A write takes effect for phase-0 logic when ``BVALID`` is first high in that cycle or before, and
   the phase-0 cycle is the cycle in which ``bc_strobe`` is high.
 - The control port sees the hold window from phase 1 of crossing ORBIT-4 to phase 0 of crossing 6
-  (from phase 1 of the lock crossing in the first orbit). A register write takes effect three
+  (from phase 1 of the crossing numbered 0 at the crossing lock and at a re-lock). A register
+  write takes effect three
   cycles after it starts, so no write to a shadowed register, ``LB_ARM`` or ``LB_CMD`` may take
   effect inside the window after phase 3 of crossing ORBIT-4; a held write may take effect as soon
   as the window has passed. When a table access starts after it is taken in is not
@@ -1637,9 +1676,8 @@ Where the specification leaves a choice, the model takes these readings:
   cycles) before ``RVALID``. A gate that a reference reset overlaps within 8 cycles of either end
   may or may not count.
 - ``freq_done`` is set at the end of every gate that stores its count, within 25 cycles.
-- In the stand-alone build an indexed register whose index the build does not have (``ECR_*`` and
-  ``PART_*`` of partitions 1 to 3, ports 8 and up) is unmapped, bits 31:16 of ``PORT_PARTITION``
-  read zero, and TAV of an item on an absent partition is 0.
+- In the stand-alone build bits 31:16 of ``PORT_PARTITION`` read zero, and TAV of an item on an
+  absent partition is 0.
 - ``SA_STATUS.lock_lost`` is set only when a locked upstream becomes unlocked. An upstream word
   arriving in the crossing of the crossing lock is ignored with its BCR, and the L1A bit of a
   dropped second word does not count in ``SA_UP_DROPPED``. ``SA_STATUS`` and the upstream counters

@@ -1010,6 +1010,7 @@ class Model:
         early = missing = relocks = 0
         cand = None
         ecr_pending = [None] * self.b.parts
+        guard_window = [None] * self.b.parts  # (first, last) crossing of a pending ECR's window
         ecr_requested = [False] * self.b.parts
         ob = False
         phase_err_at = np.zeros(K, dtype=np.int64)
@@ -1050,16 +1051,26 @@ class Model:
                 error = False
 
                 # LB DECISION
+                # A re-lock candidate at ORBIT-3 to ORBIT-1 whose next pulse re-locks defers the
+                # boundary to a later decision point. The candidate is taken as it stands before
+                # this cycle's pulse.
                 if x == self.b.orbit - DECIDE_BEFORE and not self.decided:
                     lb_orbits = max(1, self.regs.get("LB_ORBITS"))
                     due = self.close_pending or (self.regs.get("LB_CTRL") & 1
                                                  and orbits_in_block >= lb_orbits)
+                    threshold = self.regs.get("TIM_CTRL") & 0xF
+                    armed = (threshold != 0 and cand is not None
+                             and cand[0] >= self.b.orbit - DECIDE_BEFORE
+                             and cand[1] >= threshold - 1)
+                    self.waiting = False
                     if due:
                         drained = self._drain_ended(k)
                         if self.unreleased or not drained:
                             self.waiting = True
                             self.bump("boundary_waits")
                             self._status_set(ST_BOUNDARY_WAITING, tp)
+                        elif armed:
+                            self.bump("decision_deferred_relock")
                         else:
                             self.decided = True
                             self.decided_at = tp
@@ -1130,9 +1141,16 @@ class Model:
             # ECR DECISION
             if new_orbit:
                 for q in range(self.b.parts):
-                    if ecr_pending[q] is not None and ecr_requested[q]:
-                        self.ecr_request[q] = True
-                        self.bump("ecr_carried_over_relock")
+                    if ecr_pending[q] is not None:
+                        # A re-lock cancelled the ECR: its guard window ends before this crossing.
+                        lo, _ = guard_window[q]
+                        self.guard[lo:k, q] = True
+                        guard_window[q] = None
+                        if lo < k:
+                            self.bump("ecr_guard_cut_relock")
+                        if ecr_requested[q]:
+                            self.ecr_request[q] = True
+                            self.bump("ecr_carried_over_relock")
                     ctrl = self.regs.get("ECR_CTRL", q)
                     e = ctrl & 0xFFF
                     due = False
@@ -1153,12 +1171,15 @@ class Model:
                         guard = self.regs.get("ECR_GUARD", q)
                         lo = k + max(0, e - (guard & 0xFF))
                         hi = k + e + (guard >> 8 & 0xFF)
-                        self.guard[lo:min(hi + 1, K), q] = True
+                        guard_window[q] = (lo, hi)
                         ecr_pending[q] = e
                         self.bump("ecr_decisions")
             for q in range(self.b.parts):
                 if ecr_pending[q] is not None and x == ecr_pending[q]:
                     self.ecr[k, q] = True
+                    lo, hi = guard_window[q]
+                    self.guard[lo:min(hi + 1, K), q] = True
+                    guard_window[q] = None
                     ecr_pending[q] = None
 
             # BCR
@@ -1170,6 +1191,9 @@ class Model:
             self._record(k, x, orbit_number, block_number, early, missing, relocks,
                          self.waiting, self.decided, closed, ob, phase_err_cum[k])
 
+        for q, window in enumerate(guard_window):
+            if window is not None:
+                self.guard[window[0]:min(window[1] + 1, K), q] = True
         self._host_until(seg.end - 1, K)
         self._history()
         if K:
@@ -3182,12 +3206,18 @@ class Model:
                 self.error("%s taken in at cycle %d, more than a crossing before the host hold "
                            "window (cycle %d), was held to cycle %d" % (what, issue, ws + 1, time))
 
-        for issue, time, what in self.table_accesses:
+        # An access that waits behind another is counted from that one's answer.
+        ahead = None
+        for issue, time, what in sorted(self.table_accesses):
+            start = issue if ahead is None else max(issue, ahead)
+            ahead = time if ahead is None else max(ahead, time)
             if issue < seg.t0:
                 continue
-            busy = time - issue
+            if start > issue:
+                self.bump("table_accesses_queued")
+            busy = time - start
             for ws, we in windows:
-                busy -= max(0, min(time, we + 1) - max(issue, ws + 1))
+                busy -= max(0, min(time, we + 1) - max(start, ws + 1))
             if busy > ACCESS_LIMIT:
                 self.error("%s took %d cycles outside the hold window (issued %d, answered %d)"
                            % (what, busy, issue, time))
@@ -3270,6 +3300,9 @@ COVER_GOALS = {
                             "readout_queue_full": 3},
     "sa_slave_lock_l1a": {"upstream_locks": 1, "upstream_dropped": 1, "records": 2,
                           "records_window_2": 2},
+    "sa_stray_bcr": {"early_orbits": 8, "upstream_bcr_pulses": 20, "upstream_lock_lost": 8,
+                     "upstream_lock_regained": 8, "veto_source_6": 500, "slave_l1a": 100,
+                     "records": 50},
     # HOT-ITEM RULE
     "hot_trip": {"hot_trips": 5, "hot_raised_blocks": 2, "hot_raised_tbp": 100,
                  "hot_records_raised": 2, "mon_mask_beats_nonzero": 2, "hot_reads_checked": 40,
@@ -3288,6 +3321,8 @@ COVER_GOALS = {
     "gate_level": {"boundaries": 3, "crossings_compared": 3000, "table_writes": 1000, "l1a": 40,
                    "records": 30, "veto_source_0": 10, "veto_source_2": 10, "veto_source_3": 10,
                    "mon_closed_beats": 1500, "mon_packed_beats": 6144, "factor_checks": 1},
+    "relock_decision": {"decision_deferred_relock": 5, "relocks": 6, "relock_blocked": 3,
+                        "boundaries": 15, "boundary_waits": 2},
 }
 
 # Goals of the per-bunch TAV counts. They hold for logs with 25-bit monitoring addresses (seven
