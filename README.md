@@ -110,7 +110,7 @@ formal mutants`, printing the wall and CPU minutes of each target and of the who
 | `make mutants-equivalence` | the equivalence proofs alone |
 | `make mutants-draw` | adds drawn rows to the mutant table (`MUTANT_FILES` limits the draw to some sources) |
 | `make prescale-accuracy` | the prescale accuracy measurement |
-| `make synth` | full-size synthesis of both builds at 400 MHz, slow corner, one after the other |
+| `make synth` | full-size synthesis of both builds at 400.8 MHz, slow corner, one after the other |
 | `make synth-central`, `make synth-standalone` | the same for one build |
 | `make synth-MODULE` | synthesis of one module with `syn/unit.sdc` |
 | `make pnr`, `make pnr-standalone`, `make pnr-central` | synthesis, place and route on ASAP7 at reduced sizes, equivalence, start from unknown values and a top-level test of the netlist (outside CI) |
@@ -156,9 +156,9 @@ Measured on this release with the make target named in each row.
 | line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,696 of 3,709) and branches 99.8% (1,489 of 1,492) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.8% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 27 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 34.1 CPU minutes and 6.0 minutes wall in CI | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 6.9 CPU minutes in CI | `make mutants` |
 | CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 18.4 minutes wall and 114.7 CPU minutes for the six targets on a clean clone with an empty HOME: lint 1.0, test 58.6, elab 0.1, coverage 34.1, formal 14.0, mutants 6.9. On 2 cores that would be about 57 minutes at this machine's speed (estimated from the CPU time, not run) | `.ci/run` |
-| synthesis of `gctp_central` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +262.8 ps by the synthesis estimate, on the readout reader, 2,946,993 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets) | `make synth` |
-| synthesis of `gctp_standalone` at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | worst slack +178.0 ps by the synthesis estimate, on the re-lock counter's increment in the timing unit, 1,099,749 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets) | `make synth` |
-| unit synthesis at 400 MHz (2,500 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +586.5 ps (595,830 cells, 7,168 RAM macros), monitoring port +189.5 ps, hot-item unit +944.0 ps (152,471 cells), prescaler +442.3 ps, register block +894.4 ps, readout builder +482.9 ps, calibration arbiter +857.8 ps, prescaler divider +291.3 ps, pattern generator +858.0 ps, monitors +385.0 ps; from an earlier release, counter engine +125.6 ps, histogrammer +264 ps | `make synth-gctp_bunch_tav` and likewise |
+| synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +155.5 ps by the synthesis estimate, on a path into the visited flag of the per-bunch TAV unit, 2,936,194 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets); the 32 Gray paths of the reference count at +2,373.5 ps against their limit of one core period | `make synth` |
+| synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +158.2 ps by the synthesis estimate, on the re-lock counter's increment in the timing unit, 1,111,275 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
+| unit synthesis at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +687.1 ps (595,613 cells, 7,168 RAM macros), monitoring port +190.3 ps (24,817 cells), hot-item unit +829.0 ps (152,859 cells), prescaler +455.1 ps (691,971 cells), register block +913.9 ps (18,070 cells), readout builder +461.9 ps (32,940 cells, 6 RAM macros), calibration arbiter +852.0 ps (3,001 cells), prescaler divider +470.8 ps (1,115 cells), pattern generator +834.4 ps (3,542 cells, 2 RAM macros), monitors +376.2 ps (9,066 cells, the 32 Gray paths at +2,378.0 ps), counter engine +302.6 ps (288,864 cells, 56 RAM macros), histogrammer +564.8 ps (101,515 cells, 168 RAM macros) | `make synth-gctp_bunch_tav` and likewise |
 
 ### Layout
 
@@ -168,8 +168,13 @@ and 4 input ports in the stand-alone build and four partitions and 2 input ports
 one. Each keeps every unit, both counter sets with their four banks, the histogrammer, both
 per-bunch TAV sets (four banks of 1,024 words of 128 bits each), the readout store and every RAM
 macro kind of its full size. The settings are in `syn/pnr/config.mk` and the
-constraints in `syn/pnr/gctp_pnr.sdc` (core clock 2.5 ns, reference clock 10 ns, asynchronous,
-separate minimum and maximum delays on every port). `make pnr` runs outside CI.
+constraints in `syn/pnr/gctp_pnr.sdc` (core clock 2,495 ps or 400.8 MHz, reference clock 10 ns,
+separate minimum and maximum delays on every port). Of the three paths from the reference clock
+into the core clock, all in the frequency meter, the 32 bits of the Gray-coded reference count are
+held to one core period from their source flops to the first synchronizer flops, with clock latency
+left out and no hold check, and the two single-bit reset levels are not timed. The sign-off report
+lists the Gray paths at each corner, and `make pnr` fails unless all 32 are timed under that limit
+with positive slack. `make pnr` runs outside CI.
 
 Synthesis for the layout keeps every register of the RTL and keeps the core's units apart with
 their RTL ports, so that the netlist is proved against the RTL unit by unit, each unit with the
@@ -179,18 +184,20 @@ build also runs the `gate_level` scenario of the top-level testbench against the
 states from unknown values. The same scenario runs on the RTL at both sizes in CI
 (`top_pnr_gate_level`, `sa_pnr_gate_level`).
 
-Figures of `make pnr` (both builds, about 25 minutes with four cores for the router while
-other jobs ran), on the RTL with the per-bunch TAV unit:
+Figures of `make pnr` (both builds, 31 minutes with four cores for the router while other jobs
+ran), on the RTL with the re-lock deferral of the block sequencer and the pending orbit pulses of
+the slave interface:
 
 | figure | stand-alone | central |
 | --- | --- | --- |
-| cells after synthesis | 300,712 | 292,010 |
-| worst setup slack after synthesis, WC (ps) | -158.7 | +75.0 |
-| cells after routing (no taps or fillers) | 349,201 | 356,736 |
-| cell and macro area / die area (um2) | 151,795 / 423,567 | 146,056 / 403,499 |
+| cells after synthesis | 300,180 | 291,485 |
+| worst setup slack after synthesis, WC (ps) | -3.6 | +68.1 |
+| cells after routing (no taps or fillers) | 409,402 | 357,392 |
+| cell and macro area / die area (um2) | 157,456 / 423,801 | 146,420 / 403,443 |
 | RAM macros | 63 | 61 |
-| worst setup / hold slack, WC (ps) | +287.1 / +51.9 | +238.2 / +49.6 |
-| worst setup / hold slack, BC (ps) | +985.2 / +10.9 | +937.4 / +15.3 |
+| worst setup / hold slack, WC (ps) | -114.5 / +46.8 | +192.7 / +57.2 |
+| worst setup / hold slack, BC (ps) | +819.3 / +3.5 | +916.4 / +13.9 |
+| Gray paths of the reference count timed under their limit, worst slack WC / BC (ps) | 32 of 32, +2,389.8 / +2,448.6 | 32 of 32, +2,387.6 / +2,447.6 |
 | unrouted nets, router DRC violations | 0, 0 | 0, 0 |
 | synthesized netlist equal to RTL, unit by unit | 21 of 21 units proved | 19 of 19 units proved |
 | routed netlist equal to synthesized netlist | proved | proved |
@@ -198,10 +205,11 @@ other jobs ran), on the RTL with the per-bunch TAV unit:
 | `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed, 42,084 cycles, 0 mismatches |
 
 The negative slack of the stand-alone build after synthesis is the synthesis estimate with every
-register kept, before placement. The routed builds meet both corners. Hold is repaired to 20 ps
-above zero (`syn/pnr/config.mk`), because a first run with the per-bunch TAV unit and no margin
-ended at -2.3 ps at the BC corner of the stand-alone build. The equivalence jobs do not judge
-clock-domain crossings or glitches, because both clocks are listed.
+register kept, before placement. The routed central build meets both corners. The routed stand-alone
+build misses setup at the WC corner by 114.5 ps (see known issues) and meets the BC corner. Hold is
+repaired to 20 ps above zero (`syn/pnr/config.mk`), because a first run with the per-bunch TAV unit
+and no margin ended at -2.3 ps at the BC corner of the stand-alone build. The equivalence jobs do
+not judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
@@ -210,15 +218,21 @@ clock-domain crossings or glitches, because both clocks are listed.
   of 114.7 CPU minutes is from one run and leaves 5.3 minutes of margin, less than that variation.
   The per-bunch TAV unit roughly doubles the simulation time of a full-size central test (7,168
   macro models in its banks), which is most of the rise from 103.6.
-- Layout size: the reduced builds have 300,712 (stand-alone) and 292,010 (central) cells after
+- Layout size: the reduced builds have 300,180 (stand-alone) and 291,485 (central) cells after
   synthesis, against the aim of about 150,000, after a second attempt. The histogrammer,
   monitoring port, readout builder and register file barely shrink with the parameters, and fewer
   items or input ports take the counter banks below 4,096 bits, so that they become flops: the
   stand-alone build at 32 items and 2 input ports gave 271,878 cells (before the hot-item rule).
   No unit was laid out alone at full size, and the full-size per-bunch TAV sets (7,168 macros in
   the central build) were synthesized but not laid out.
+- Layout setup of the stand-alone build: the routed WC corner misses the 2,495 ps clock by
+  114.5 ps on the path from the input port `s_in_tag[1]` through the aligner's tag check of port 0
+  into `bits_reg[3]`. After the 499 ps input budget the path has about 640 ps of logic and 79
+  buffers from the hold repair, which take about 2.0 ns at WC. The clock tree reaches the flop
+  about 530 ps after the ideal edge at WC, while the input's minimum delay of 50 ps counts from
+  that ideal edge, so the repair delays the input to meet hold at BC. The path is not mended yet.
 - Layout hold margin: with hold repaired to 20 ps above zero the worst hold slack at the BC corner
-  is +10.9 ps (stand-alone) and +15.3 ps (central), short of the 20 ps asked of the repair.
+  is +3.5 ps (stand-alone) and +13.9 ps (central), short of the 20 ps asked of the repair.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
   other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
   synthesized build against the RTL gave no answer in 900 s. The jobs list both clocks, so
