@@ -230,7 +230,12 @@ not judge clock-domain crossings or glitches, because both clocks are listed.
   into `bits_reg[3]`. After the 499 ps input budget the path has about 640 ps of logic and 79
   buffers from the hold repair, which take about 2.0 ns at WC. The clock tree reaches the flop
   about 530 ps after the ideal edge at WC, while the input's minimum delay of 50 ps counts from
-  that ideal edge, so the repair delays the input to meet hold at BC. The path is not mended yet.
+  that ideal edge, so the repair delays the input to meet hold at BC. This is the second layout at
+  2,495 ps: the first, on the RTL before the re-lock deferral and the pending orbit pulses, with
+  the aligner unchanged, met WC setup at +127.2 ps, so the miss follows the hold repair's padding
+  rather than a change of logic. The mend is to register the port's word ahead of the tag and
+  parity checks, which moves the aligner's output a cycle later in its crossing and needs the
+  phase at which every reader takes it checked again. It is not built.
 - Layout hold margin: with hold repaired to 20 ps above zero the worst hold slack at the BC corner
   is +3.5 ps (stand-alone) and +13.9 ps (central), short of the 20 ps asked of the repair.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
