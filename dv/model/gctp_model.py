@@ -1080,7 +1080,6 @@ class Model:
                                 self.bump("decision_after_deferral_armed")
                             self.decided = True
                             self.decided_at = tp
-                            self.waiting = False
                             arm_addr = self.b.reg_addr("LB_ARM")
                             latched = self.regs.value[arm_addr]
                             self.regs.value[arm_addr] = 0
