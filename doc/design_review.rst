@@ -465,6 +465,16 @@ timing unit, the slave interface and the control port.
      - The bound counts from the answer of the access ahead (specification, Control port), in the
        model too.
      - ``host_overlap_tables``
+   * - A re-lock renumbers its crossing from phase 1, so a ``CROSSING`` read that samples phase 0
+       of a re-lock crossing returns the flywheel number of that crossing, neither the old value
+       nor the new one. The register map did not say so, and the model rejected the value.
+     - minor
+     - The register map states it in the ``CROSSING`` row, and the model accepts the flywheel
+       number for a read that samples that cycle. The other fields that a re-lock changes
+       (``ORBIT_NUMBER``, ``RELOCKS``, ``EARLY_ORBITS``, ``TIM_STATUS`` and ``STATUS``) change
+       from phase 1 on, so they show their old value in phase 0.
+     - ``top_model_self`` (reads in phases 0 to 2 of a re-lock crossing, and the flywheel number
+       at the cycles either side rejected)
    * - The core clock was constrained at 2,500 ps, slower than the specified 400.8 MHz
        (2,495 ps).
      - moderate

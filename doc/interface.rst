@@ -733,7 +733,8 @@ n), and its old value until then.
    * - 0x0011C
      - ``CROSSING``
      - RO
-     - [11:0] crossing number of the current local crossing
+     - [11:0] crossing number of the current local crossing (in phase 0 of a re-lock crossing, the
+       flywheel number of that crossing)
    * - 0x00120
      - ``BCR_CTRL``
      - RW

@@ -100,9 +100,10 @@ It checks every timing word of every crossing (port, field and crossing are prin
 mismatch, and all of them go to ``mismatches.txt``), the position of ``m_tw_valid``, the responses
 and read data of the control port, and the host hold window. Reads of registers that move with time
 (counters, ``L1ID``, block status) are accepted within the few crossings in which the value can
-change. ``STATUS`` and ``ALIGN_ERRFLAGS`` are checked bit by bit wherever the model knows the bit,
-and ``irq`` (logged by the testbench at every change) is compared with ``STATUS`` AND ``IRQ_MASK``
-in every cycle where the model knows that value.
+change. A ``CROSSING`` read that samples phase 0 of a re-lock crossing is also accepted with the
+flywheel number of that crossing. ``STATUS`` and ``ALIGN_ERRFLAGS`` are checked bit by bit
+wherever the model knows the bit, and ``irq`` (logged by the testbench at every change) is compared
+with ``STATUS`` AND ``IRQ_MASK`` in every cycle where the model knows that value.
 
 The model also writes the per-block counters of the counter map to ``counters.json``, with both
 dead-time correction factors of every item that has a TAP. Each scenario has cover goals in the

@@ -984,6 +984,7 @@ class Model:
         self.blocks = []
         self.records = []  # (first crossing of the next block, (number, first orbit, orbits))
         self.orbit_err = np.zeros(K, dtype=np.int64)  # orbit errors of each event
+        self.relock_flywheel = {}  # re-lock crossing -> its flywheel number
         self.decided_at = None
         self.hot.begin()
         self.held_accesses = []
@@ -1116,6 +1117,7 @@ class Model:
                             self.orbit_err[k] |= gctp_hot.RELOCK
                             self.bump("relocks")
                             self._status_set(ST_RELOCK, tp)
+                            self.relock_flywheel[k] = x
                             x = 0
                             cand = None
                 if x == 0:
@@ -3121,6 +3123,11 @@ class Model:
                 allowed = set(int(v) for v in self.hist[reg.name][lo:c + 1])
                 if "live" in r:
                     allowed.add(r["live"])
+                if reg.name == "CROSSING":
+                    # a re-lock crossing shows its flywheel number in phase 0
+                    sampled = r["time"] - 1 - self.t0
+                    if sampled % PHASES == 0 and sampled // PHASES in self.relock_flywheel:
+                        allowed.add(self.relock_flywheel[sampled // PHASES])
                 self.bump("status_reads_checked")
                 if r["data"] not in allowed:
                     self.error("read %s at cycle %d (crossing %d): 0x%x, expected one of %s"
