@@ -184,9 +184,8 @@ build also runs the `gate_level` scenario of the top-level testbench against the
 states from unknown values. The same scenario runs on the RTL at both sizes in CI
 (`top_pnr_gate_level`, `sa_pnr_gate_level`).
 
-Figures of `make pnr` (both builds, 31 minutes with four cores for the router while other jobs
-ran), on the RTL with the re-lock deferral of the block sequencer and the pending orbit pulses of
-the slave interface:
+Figures of `make pnr` on the RTL of this release (both builds, 31 minutes with four cores for the
+router while other jobs ran):
 
 | figure | stand-alone | central |
 | --- | --- | --- |
@@ -207,43 +206,42 @@ the slave interface:
 The negative slack of the stand-alone build after synthesis is the synthesis estimate with every
 register kept, before placement. The routed central build meets both corners. The routed stand-alone
 build misses setup at the WC corner by 114.5 ps (see known issues) and meets the BC corner. Hold is
-repaired to 20 ps above zero (`syn/pnr/config.mk`), because a first run with the per-bunch TAV unit
-and no margin ended at -2.3 ps at the BC corner of the stand-alone build. The equivalence jobs do
-not judge clock-domain crossings or glitches, because both clocks are listed.
+repaired to 20 ps above zero (`syn/pnr/config.mk`); at the BC corner both builds end above zero
+but short of that margin (see known issues). The equivalence jobs do not judge clock-domain
+crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: the `.ci/run` of this release used 245.5 CPU minutes and 35.7 minutes wall, against
-  the aim of 120 CPU minutes and about 20 minutes, where the previous release's run used 114.7 and
-  18.4. Most of the rise is the machine: unchanged tests took about 2.3 times the CPU time of that
-  run (`top_latency` 146 s, and 108 s when run alone, against about 63 s), and the CPU time of a
-  run varies by up to 40% between runs. The tests added for the re-lock deferral, the stray
-  upstream BCR and reads under a write, and the longer `top_ecr_guard`, `timing` and `slave_if`,
-  add about 2.5 CPU minutes to that run, and no cut elsewhere pays for them yet. The cuts measured
-  that keep every test, seed and check came to 1 to 2 CPU minutes. The largest cost found is the
-  bound checkers, about 43% of a full-size top-level simulation, about 18 s of which in
-  `top_deadtime` are the simulation copies of the formal properties. Making them cheaper with the
-  same properties is not done. On a 2-core machine a run would take about two hours.
-- Layout size: the reduced builds have 300,180 (stand-alone) and 291,485 (central) cells after
-  synthesis, against the aim of about 150,000, after a second attempt. The histogrammer,
+- CI time: the `.ci/run` of this release uses 245.5 CPU minutes and 35.7 minutes wall on 8 cores,
+  against the aim of 120 CPU minutes and about 20 minutes; on a 2-core machine of the same speed it
+  would take about two hours (estimated from the CPU time, not run). `make test` takes 164.7 of the
+  CPU minutes and `make coverage` 45.8. The largest cost is the bound checkers, about 43% of the
+  CPU time of a full-size top-level simulation; in `top_deadtime` about 18 s are the simulation
+  copies of the formal properties. The tests of the re-lock deferral (`relock_decision`,
+  `sa_pnr_relock_decision`), the stray upstream BCR (`sa_stray_bcr`) and reads under a write
+  (`host_overlap`, `sa_host_overlap`, `host_overlap_tables`), with the re-lock parts of
+  `top_ecr_guard`, `timing` and `slave_if`, take about 2.5 CPU minutes, which no cut elsewhere
+  pays for. The mend, not built, is to make the bound checkers cheaper with the same properties,
+  above all the simulation copies of the formal properties.
+- Layout size: in the `make pnr` of this release the reduced builds have 300,180 (stand-alone) and
+  291,485 (central) cells after synthesis, against the aim of about 150,000. The histogrammer,
   monitoring port, readout builder and register file barely shrink with the parameters, and fewer
-  items or input ports take the counter banks below 4,096 bits, so that they become flops: the
-  stand-alone build at 32 items and 2 input ports gave 271,878 cells (before the hot-item rule).
-  No unit was laid out alone at full size, and the full-size per-bunch TAV sets (7,168 macros in
-  the central build) were synthesized but not laid out.
-- Layout setup of the stand-alone build: the routed WC corner misses the 2,495 ps clock by
-  114.5 ps on the path from the input port `s_in_tag[1]` through the aligner's tag check of port 0
-  into `bits_reg[3]`. After the 499 ps input budget the path has about 640 ps of logic and 79
-  buffers from the hold repair, which take about 2.0 ns at WC. The clock tree reaches the flop
-  about 530 ps after the ideal edge at WC, while the input's minimum delay of 50 ps counts from
-  that ideal edge, so the repair delays the input to meet hold at BC. This is the second layout at
-  2,495 ps: the first, on the RTL before the re-lock deferral and the pending orbit pulses, with
-  the aligner unchanged, met WC setup at +127.2 ps, so the miss follows the hold repair's padding
-  rather than a change of logic. The mend is to register the port's word ahead of the tag and
-  parity checks, which moves the aligner's output a cycle later in its crossing and needs the
-  phase at which every reader takes it checked again. It is not built.
-- Layout hold margin: with hold repaired to 20 ps above zero the worst hold slack at the BC corner
-  is +3.5 ps (stand-alone) and +13.9 ps (central), short of the 20 ps asked of the repair.
+  items or input ports take the counter banks below 4,096 bits, so that they become flops. The
+  mend, not built, is a layout unit by unit. No unit is laid out alone at full size, and the
+  full-size per-bunch TAV sets (7,168 macros in the central build) are synthesized but not laid
+  out.
+- Layout setup of the stand-alone build: in the `make pnr` of this release the routed WC corner
+  misses the 2,495 ps clock by 114.5 ps on the path from the input port `s_in_tag[1]` through the
+  aligner's tag check of port 0 into `bits_reg[3]`. After the 499 ps input budget the path has
+  about 640 ps of logic and 79 buffers from the hold repair, which take about 2.0 ns at WC. The
+  clock tree reaches the flop about 530 ps after the ideal edge at WC, while the input's minimum
+  delay of 50 ps counts from that ideal edge, so the repair delays the input to meet hold at BC.
+  The mend, not built, is to register the port's word ahead of the tag and parity checks, which
+  moves the aligner's output a cycle later in its crossing and needs the phase at which every
+  reader takes it checked again.
+- Layout hold margin: in the `make pnr` of this release, with hold repaired to 20 ps above zero,
+  the worst hold slack at the BC corner is +3.5 ps (stand-alone) and +13.9 ps (central), short of
+  the 20 ps asked of the repair.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
   other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
   synthesized build against the RTL gave no answer in 900 s. The jobs list both clocks, so
@@ -313,6 +311,6 @@ not judge clock-domain crossings or glitches, because both clocks are listed.
   pending ECR is reached once, in `top_ecr_guard`, for a requested ECR on one partition.
 - Reads under a write (`host_overlap`) run in the central build at the layout size and in the
   full-size stand-alone build, not at the formal size, which has no top-level testbench.
-- The top-level testbench registers the hot-item scenarios after its main block, so that adding
-  them left the random stream of every earlier scenario as it was. A scenario registered before
+- The top-level testbench registers the hot-item scenarios after its main block, so they do not
+  change the random stream of the scenarios registered before them. A scenario registered before
   the main block changes the stimulus of every random scenario of the same seed.
