@@ -241,7 +241,9 @@ crossings or glitches, because both clocks are listed.
   reader takes it checked again.
 - Layout hold margin: in the `make pnr` of this release, with hold repaired to 20 ps above zero,
   the worst hold slack at the BC corner is +3.5 ps (stand-alone) and +13.9 ps (central), short of
-  the 20 ps asked of the repair.
+  the 20 ps asked of the repair, because the repair works on the timing estimate before detailed
+  routing, and the routed BC corner times lower than that estimate. The mend, not built, is a hold
+  repair on the routed design.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
   other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
   synthesized build against the RTL gave no answer in 900 s. The jobs list both clocks, so
