@@ -566,12 +566,16 @@ class ModelTests(unittest.TestCase):
         self.assertEqual(len(errors(m)), 1)
 
     def test_crossing_read_in_phase_0_of_a_relock(self):
-        # A re-lock crossing is renumbered 0 from phase 1; in its phase 0 CROSSING shows the
-        # flywheel number, and no other crossing's value.
-        b = Bench(orbits=4)
-        b.reg("TIM_CTRL", 1)
-        b.extra_pulse.add(b.event_crossing(2, 6))
-        b.missing_pulse.add(b.event_crossing(3, 0))
+        # A re-lock crossing is renumbered 0 from phase 1, so a CROSSING read answered in its
+        # phase 1 samples the flywheel number, and one answered a cycle earlier or later does not.
+        def relock_bench():
+            bench = Bench(orbits=4)
+            bench.reg("TIM_CTRL", 1)
+            bench.extra_pulse.add(bench.event_crossing(2, 6))
+            bench.missing_pulse.add(bench.event_crossing(3, 0))
+            return bench
+
+        b = relock_bench()
         k_relock = b.event_crossing(2, 6)
         reg = 0x11C
         b.read(reg, 5, at=b.cycle(k_relock, 0))
@@ -583,13 +587,11 @@ class ModelTests(unittest.TestCase):
         self.assertEqual(m.x[k_relock - 1], 5)
         for phase in (0, 2):
             with self.subTest(phase=phase):
-                wrong = Bench(orbits=4)
-                wrong.reg("TIM_CTRL", 1)
-                wrong.extra_pulse.add(k_relock)
-                wrong.missing_pulse.add(b.event_crossing(3, 0))
+                wrong = relock_bench()
                 wrong.read(reg, 6, at=wrong.cycle(k_relock, phase))
                 m, _, _ = run_model(wrong)
                 self.assertEqual(len(errors(m)), 1)
+                self.assertIn("read CROSSING", errors(m)[0])
 
     def test_relock_candidate_dropped_when_its_phase_passes(self):
         b = Bench(orbits=6)
