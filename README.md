@@ -151,11 +151,11 @@ Measured on this release with the make target named in each row.
 | prescale accuracy of raised items, random mode, 100,000 TBPs | within 3 sigma of 1/(P·2^k) | shift 1: P = 1: -0.04 sigma; 1.5: +1.78 sigma; 7.25: -1.95 sigma; 1,000: -0.42 sigma. Shift 3: -0.31, +0.18, -0.37 and +0.71 sigma; deterministic mode exactly floor(K/(P·2^k)) in both segments | `make prescale-accuracy` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
-| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 32 tasks pass in 22.3 CPU minutes and 3.1 minutes wall in the `.ci/run` of this release. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3; each TAV of an event reaches exactly one per-bunch bin, of its block's set, and a closed-set read returns that block's count, induction length 2, in a harness of the per-bunch TAV unit alone that assumes its documented input schedule. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 32 tasks pass in 13.6 CPU minutes and 2.2 minutes wall in the `.ci/run` of this release. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3; each TAV of an event reaches exactly one per-bunch bin, of its block's set, and a closed-set read returns that block's count, induction length 2, in a harness of the per-bunch TAV unit alone that assumes its documented input schedule. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) and tav1 and tav2 (a first visit that adds to a stale word, the last event of a block counted in the next block's set; through a bounded search of 60 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,695 of 3,708) and branches 99.8% (1,487 of 1,490) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.9% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 31 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 45.8 CPU minutes and 7.1 minutes wall in the `.ci/run` of this release | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 11.6 CPU minutes in the `.ci/run` of this release | `make mutants` |
-| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | missed: 35.7 minutes wall and 245.5 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 1.1, test 164.7 (114 tests), elab 0.1, coverage 45.8, formal 22.3, mutants 11.6. On 2 cores that would be about 123 minutes at this machine's speed (estimated from the CPU time, not run). See known issues | `.ci/run` |
+| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,695 of 3,708) and branches 99.8% (1,487 of 1,490) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.9% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 31 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 25.7 CPU minutes and 4.8 minutes wall in the `.ci/run` of this release | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 6.1 CPU minutes in the `.ci/run` of this release | `make mutants` |
+| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 18.4 minutes wall and 115.4 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 0.8, test 69.2 (114 tests), elab 0.0, coverage 25.7, formal 13.7, mutants 6.1. On 2 cores that would be about 58 minutes at this machine's speed and about 92 minutes on a machine 1.6 times slower (estimated from the CPU time, not run). See known issues | `.ci/run` |
 | synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +155.5 ps by the synthesis estimate, on a path into the visited flag of the per-bunch TAV unit, 2,936,194 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets); the 32 Gray paths of the reference count at +2,373.5 ps against their limit of one core period | `make synth` |
 | synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +158.2 ps by the synthesis estimate, on the re-lock counter's increment in the timing unit, 1,111,275 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
 | unit synthesis at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +687.1 ps (595,613 cells, 7,168 RAM macros), monitoring port +190.3 ps (24,817 cells), hot-item unit +829.0 ps (152,859 cells), prescaler +455.1 ps (691,971 cells), register block +913.9 ps (18,070 cells), readout builder +461.9 ps (32,940 cells, 6 RAM macros), calibration arbiter +852.0 ps (3,001 cells), prescaler divider +470.8 ps (1,115 cells), pattern generator +834.4 ps (3,542 cells, 2 RAM macros), monitors +376.2 ps (9,066 cells, the 32 Gray paths at +2,378.0 ps), counter engine +302.6 ps (288,864 cells, 56 RAM macros), histogrammer +564.8 ps (101,515 cells, 168 RAM macros) | `make synth-gctp_bunch_tav` and likewise |
@@ -212,17 +212,14 @@ crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: the `.ci/run` of this release uses 245.5 CPU minutes and 35.7 minutes wall on 8 cores,
-  against the aim of 120 CPU minutes and about 20 minutes; on a 2-core machine of the same speed it
-  would take about two hours (estimated from the CPU time, not run). `make test` takes 164.7 of the
-  CPU minutes and `make coverage` 45.8. The largest cost is the bound checkers, about 43% of the
-  CPU time of a full-size top-level simulation; in `top_deadtime` about 18 s are the simulation
-  copies of the formal properties. The tests of the re-lock deferral (`relock_decision`,
-  `sa_pnr_relock_decision`), the stray upstream BCR (`sa_stray_bcr`) and reads under a write
-  (`host_overlap`, `sa_host_overlap`, `host_overlap_tables`), with the re-lock parts of
-  `top_ecr_guard`, `timing` and `slave_if`, take about 2.5 CPU minutes, which no cut elsewhere
-  pays for. The mend, not built, is to make the bound checkers cheaper with the same properties,
-  above all the simulation copies of the formal properties.
+- CI time: the `.ci/run` of this release uses 115.4 of the 120 CPU minutes. The six tests of the
+  re-lock deferral (`relock_decision`, `sa_pnr_relock_decision`), the stray upstream BCR
+  (`sa_stray_bcr`) and reads under a write (`host_overlap`, `sa_host_overlap`,
+  `host_overlap_tables`) take 1.0 CPU minute of it, and the re-lock parts of `top_ecr_guard`,
+  `timing` and `slave_if` add to that; no cut elsewhere pays for them. The largest cost is the
+  bound checkers, about 43% of the CPU time of a full-size top-level simulation; about a quarter of
+  `top_deadtime` is the simulation copies of the formal properties. The mend, not built, is to make
+  the bound checkers cheaper with the same properties.
 - Layout size: in the `make pnr` of this release the reduced builds have 300,180 (stand-alone) and
   291,485 (central) cells after synthesis, against the aim of about 150,000. The histogrammer,
   monitoring port, readout builder and register file barely shrink with the parameters, and fewer
