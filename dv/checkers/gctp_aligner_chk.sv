@@ -62,8 +62,8 @@ module gctp_aligner_chk #(
       wr_ptr
   ) + 6'd1 && $past(
       phase
-  ) == 4'd9)
-  else $error("write pointer moved outside phase 9");
+  ) == 4'd0)
+  else $error("write pointer moved outside phase 0");
 
   // COUNTERS
   // The counts of all ports sit in one signal outside the generate loop, because Verilator gives

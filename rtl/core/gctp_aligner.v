@@ -49,8 +49,10 @@ module gctp_aligner #(
 
   // SCHEDULE STROBES
   // Crossing n - 1 prepares event n. Shadow copies load in phase 0 of the crossing before the first
-  // event of a block, the buffer is read in phase 1 and written and presented in phase 9. The errors
-  // of event n are counted in phase 1 of crossing n, when a lock in phase 0 has made it an event.
+  // event of a block, and the buffer is read in phase 1. Each port registers its word at the pins,
+  // so crossing n - 1 closes in phase 0 of crossing n, one cycle after its last phase: the buffer
+  // is written and event n presented then. The errors of event n are counted in phase 1 of
+  // crossing n, when a lock in phase 0 has made it an event.
   wire step_load = phase_locked && (phase == PHASE_LOAD);
   wire step_read = phase_locked && (phase == PHASE_READ);
   wire step_last = phase_locked && (phase == PHASE_LAST);
@@ -58,18 +60,32 @@ module gctp_aligner #(
   wire count_en = step_read && xing_valid;
   wire overrun_en = phase_locked && xing_valid;
 
+  // Strobes of the cycle in which the registered words arrived
+  reg  step_close_reg;
+  reg  capture_en_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_close_reg <= 1'b0;
+      capture_en_reg <= 1'b0;
+    end else begin
+      step_close_reg <= step_last;
+      capture_en_reg <= phase_locked;
+    end
+  end
+
   // Before the crossing lock the next crossing can only be an event as the lock crossing, numbered 0.
   wire [11:0] event_bcid = xing_valid ? xing_bcid_next : 12'd0;
 
   // BUFFER POINTERS
-  reg [5:0] wr_ptr_reg;
-  reg [6:0] fill_reg;
+  reg  [ 5:0] wr_ptr_reg;
+  reg  [ 6:0] fill_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg <= 6'd0;
       fill_reg   <= 7'd0;
-    end else if (step_last) begin
+    end else if (step_close_reg) begin
       wr_ptr_reg <= wr_ptr_reg + 6'd1;
       if (!fill_reg[6]) begin
         fill_reg <= fill_reg + 7'd1;
@@ -88,10 +104,10 @@ module gctp_aligner #(
       ) u_port (
           .clk(clk),
           .rst_n(rst_n),
-          .capture_en(phase_locked),
+          .capture_en(capture_en_reg),
           .step_load(step_load),
           .step_read(step_read),
-          .step_last(step_last),
+          .step_close(step_close_reg),
           .cfg_swap(cfg_swap),
           .count_en(count_en),
           .overrun_en(overrun_en),

@@ -9,7 +9,7 @@ module gctp_aligner_port #(
     input wire capture_en,
     input wire step_load,
     input wire step_read,
-    input wire step_last,
+    input wire step_close,
     input wire cfg_swap,
     input wire count_en,
     input wire overrun_en,
@@ -78,21 +78,43 @@ module gctp_aligner_port #(
     end
   end
 
+  // PORT REGISTER
+  // The word is registered at the pins before any check. The hold buffers that the clock tree's
+  // insertion delay calls for on every input then sit on a path without logic. The strobes of the
+  // schedule below come one cycle late to match, so a crossing closes in phase 0 of the next one.
+  reg word_valid_reg;
+  reg [31:0] word_data_reg;
+  reg [11:0] word_tag_reg;
+  reg word_parity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid_reg <= 1'b0;
+    end else begin
+      word_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    word_data_reg <= s_data;
+    word_tag_reg <= s_tag;
+    word_parity_reg <= s_parity;
+  end
+
   // CAPTURE
   reg capture_valid_reg;
   reg [31:0] capture_data_reg;
   reg [11:0] capture_tag_reg;
   reg capture_parity_reg;
 
-  wire in_word = capture_en && s_valid;
+  wire in_word = capture_en && word_valid_reg;
   wire in_take = in_word && !capture_valid_reg;
-  wire in_overrun = in_word && capture_valid_reg;
-  wire in_parity_error = ^{s_data, s_tag, s_parity};
+  wire in_parity_error = ^{word_data_reg, word_tag_reg, word_parity_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       capture_valid_reg <= 1'b0;
-    end else if (step_last) begin
+    end else if (step_close) begin
       capture_valid_reg <= 1'b0;
     end else if (in_take) begin
       capture_valid_reg <= 1'b1;
@@ -101,16 +123,16 @@ module gctp_aligner_port #(
 
   always @(posedge clk) begin
     if (in_take) begin
-      capture_data_reg <= s_data;
-      capture_tag_reg <= s_tag;
+      capture_data_reg <= word_data_reg;
+      capture_tag_reg <= word_tag_reg;
       capture_parity_reg <= in_parity_error;
     end
   end
 
-  // Words of the closing crossing, including one arriving in its last phase.
+  // Words of the closing crossing, including one that arrived in its last phase.
   wire closing_valid = capture_valid_reg || in_take;
-  wire [31:0] closing_data = capture_valid_reg ? capture_data_reg : s_data;
-  wire [11:0] closing_tag = capture_valid_reg ? capture_tag_reg : s_tag;
+  wire [31:0] closing_data = capture_valid_reg ? capture_data_reg : word_data_reg;
+  wire [11:0] closing_tag = capture_valid_reg ? capture_tag_reg : word_tag_reg;
   wire closing_parity_error = capture_valid_reg ? capture_parity_reg : in_parity_error;
   wire [ENTRY_W-1:0] closing_fields = {1'b1, closing_parity_error, closing_tag, closing_data};
   wire [ENTRY_W-1:0] closing_entry = closing_valid ? closing_fields : {ENTRY_W{1'b0}};
@@ -126,9 +148,9 @@ module gctp_aligner_port #(
       .ADDR_W(GCTP_DELAY_W)
   ) u_buffer (
       .clk  (clk),
-      .en   (step_last || read_en),
-      .we   (step_last),
-      .addr (step_last ? wr_ptr : read_addr),
+      .en   (step_close || read_en),
+      .we   (step_close),
+      .addr (step_close ? wr_ptr : read_addr),
       .wdata(closing_entry),
       .rdata(read_entry)
   );
@@ -170,6 +192,7 @@ module gctp_aligner_port #(
   wire parity_err_next = chosen_captured && chosen_parity_error;
   wire any_err_next = missing_next || tag_err_next || parity_err_next;
   wire data_used = chosen_captured && !(error_mask_reg && any_err_next);
+  wire [31:0] bits_next = data_used ? (chosen_data & bit_mask_reg) : 32'd0;
 
   reg [31:0] bits_reg;
   reg missing_reg;
@@ -183,13 +206,20 @@ module gctp_aligner_port #(
       missing_reg <= 1'b1;
       tag_err_reg <= 1'b0;
       parity_err_reg <= 1'b0;
-    end else if (step_last) begin
-      bits_reg <= data_used ? (chosen_data & bit_mask_reg) : 32'd0;
+    end else if (step_close) begin
+      bits_reg <= bits_next;
       missing_reg <= missing_next;
       tag_err_reg <= tag_err_next;
       parity_err_reg <= parity_err_next;
     end
   end
+
+  // OVERRUNS
+  // A second word is counted in the cycle it arrives at the pins. The words before it in the same
+  // crossing are captured or still in the port register, except in the closing cycle, where the
+  // register holds the last word of the crossing before.
+  wire earlier_word = !step_close && (capture_valid_reg || in_word);
+  wire count_overrun = overrun_en && s_valid && earlier_word;
 
   // ERROR COUNTERS
   reg [15:0] tag_count_reg;
@@ -197,8 +227,6 @@ module gctp_aligner_port #(
   reg [15:0] missing_count_reg;
   reg [15:0] overrun_count_reg;
   reg port_error_reg;
-
-  wire count_overrun = overrun_en && in_overrun;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -224,7 +252,8 @@ module gctp_aligner_port #(
     end
   end
 
-  assign bits = bits_reg;
+  // The bits are held from phase 0, where they come straight from the closing.
+  assign bits = step_close ? bits_next : bits_reg;
   assign tag_errors = tag_count_reg;
   assign parity_errors = parity_count_reg;
   assign missing_words = missing_count_reg;

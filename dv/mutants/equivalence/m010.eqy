@@ -14,9 +14,10 @@ opt_clean
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 # Errors are first counted in phase 1 of the crossing after the crossing lock. The phase lock starts
-# at phase 1 and the crossing lock waits for a later phase 0, so phase 9 always writes the parity
-# flag before that. The flag is left unmatched, and the phase and lock registers of the timing unit
-# are brought into the partitions that read it.
+# at phase 1 and the crossing lock waits for a later phase 0, so the closing in phase 0, one cycle
+# after phase 9, always writes the parity flag before that. The flag is left unmatched, and the
+# phase and lock registers of the timing unit and the aligner's closing strobe are brought into the
+# partitions that read it.
 [match *]
 gold-nomatch /u_aligner\.g_port\[0\]\.u_port\.parity_err_reg/
 gate-nomatch /u_aligner\.g_port\[0\]\.u_port\.parity_err_reg/
@@ -25,7 +26,7 @@ gate-nomatch /u_aligner\.g_port\[0\]\.u_port\.parity_err_reg/
 join *
 
 [partition *]
-amend u_orbit.phase_reg,u_orbit.phase_locked_reg,u_orbit.xing_locked_reg
+amend u_orbit.phase_reg,u_orbit.phase_locked_reg,u_orbit.xing_locked_reg,u_aligner.step_close_reg
 
 [strategy sat]
 use sat
