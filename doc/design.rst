@@ -13,6 +13,13 @@ between units is registered and held for a whole local crossing: it changes only
 that starts phase 0. A signal "of event n in local crossing c" is valid during all ten cycles of
 local crossing c. Streams are the exception: they carry one slot per beat with a valid strobe.
 
+``align_bits`` holds its value for the whole crossing but is not registered in phase 0. Each aligner
+port registers its word at the input pins before any check, so that the hold buffers which the
+clock tree's insertion delay calls for on every input sit on a path without logic. A word that
+arrives in phase 9 of crossing n - 1 is therefore only seen in phase 0 of crossing n, where the
+crossing closes. In that cycle ``align_bits`` comes from the closing logic, and from phase 1 on from
+the port's register.
+
 .. list-table::
    :header-rows: 1
 
