@@ -1827,6 +1827,10 @@ class BunchTavTests(unittest.TestCase):
 
 if __name__ == "__main__":
     outcome = unittest.main(exit=False).result
-    if outcome.wasSuccessful():
+    # unittest calls a run of no test a success, as under a profiler, which finds no test here.
+    passed = outcome.wasSuccessful() and outcome.testsRun > 0
+    if passed:
         print("TEST PASSED")
-    sys.exit(0 if outcome.wasSuccessful() else 1)
+    elif outcome.testsRun == 0:
+        print("no test ran", file=sys.stderr)
+    sys.exit(0 if passed else 1)
