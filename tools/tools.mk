@@ -62,7 +62,8 @@ define run_synth
 	fi
 endef
 
-# The two builds run one after the other, because the central one alone needs about 7 GB.
+# The two builds run one after the other, because the central one alone peaked at 11.4 GB in
+# make synth-central, and at 9.8 GB in make synth-central JOBS=2 (two threads).
 .PHONY: synth synth-central synth-standalone
 synth:
 	$(call run_synth,gctp_standalone,rtl/standalone.f,syn/gctp.sdc)
