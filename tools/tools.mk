@@ -1,11 +1,10 @@
 # SIMULATOR
-# The test scripts set files, seed and plusargs for each run, and the test runner a compile cache
-# of its own for each worker (cache), which the other scripts leave unset. The design under test
-# (dut) starts from a random two-state value in every flop and memory, drawn from the seed. Each
-# run takes one thread, because the runners already start one run per core and extra threads
-# cost CPU time without saving wall time.
-SIM_RUN = poppy sim -f "$$files" --top tb --seed "$$seed" $${cache:+--cache "$$cache"} \
-  --threads 1 --build-threads 1 \
+# The test scripts set files, seed and plusargs for each run. The design under test (dut) starts
+# from a random two-state value in every flop and memory, drawn from the seed. Each run takes one
+# thread, because the runners already start one run per core and extra threads cost CPU time
+# without saving wall time. No compile cache is given, because Poppy ignores --cache under
+# --two-state and every test sets a dut.
+SIM_RUN = poppy sim -f "$$files" --top tb --seed "$$seed" --threads 1 --build-threads 1 \
   $${dut:+--two-state=random:"$$seed" --two-state-module "$$dut"} $$plusargs
 SIM_BUILD = poppy sim -f "$$files" --top tb --lint-only
 export SIM_RUN SIM_BUILD
