@@ -3,7 +3,6 @@ import argparse
 import concurrent.futures
 import itertools
 import os
-import queue
 import re
 import signal
 import subprocess
@@ -200,34 +199,8 @@ PIN_NUMBERS = itertools.count()
 PIN_LOCK = threading.Lock()
 
 
-class Slots:
-    """A compile cache for each worker, so that two simulations never write one cache at once."""
-
-    def __init__(self, folder, count):
-        self.folder = folder
-        self.free = queue.Queue()
-        for number in range(count):
-            self.free.put(number)
-
-    def take(self):
-        path = self.folder / str(self.free.get())
-        path.mkdir(parents=True, exist_ok=True)
-        return path
-
-    def give(self, path):
-        self.free.put(int(path.name))
-
-
-def run_test(test, log_dir, sim_command, long_run, slots):
+def run_test(test, log_dir, sim_command, long_run):
     """Returns (reason or None, CPU seconds)."""
-    cache = slots.take()
-    try:
-        return run_seeds(test, log_dir, sim_command, long_run, cache)
-    finally:
-        slots.give(cache)
-
-
-def run_seeds(test, log_dir, sim_command, long_run, cache):
     log_path = log_dir / f"{test.name}.log"
     work = log_dir / test.name
     work.mkdir(parents=True, exist_ok=True)
@@ -262,7 +235,6 @@ def run_seeds(test, log_dir, sim_command, long_run, cache):
                 files=str(files),
                 seed=str(seed),
                 plusargs=" ".join(test.plusargs + [f"+test_dir={work}"]),
-                cache=str(cache),
                 dut=dut,
             )
             log.write(
@@ -324,7 +296,6 @@ def main():
 
     log_dir = Path(options.logs)
     log_dir.mkdir(parents=True, exist_ok=True)
-    slots = Slots((log_dir / "cache").resolve(), options.jobs)
     passed = []
     failed = []
     known_failed = []
@@ -334,7 +305,7 @@ def main():
         max_workers=options.jobs, initializer=pin_worker
     ) as pool:
         futures = {
-            pool.submit(run_test, test, log_dir, sim_command, options.long, slots): test
+            pool.submit(run_test, test, log_dir, sim_command, options.long): test
             for test in selected
         }
         for future in concurrent.futures.as_completed(futures):
