@@ -102,6 +102,7 @@ module aln_env #(
     bit [11:0] tag;
     bit parity;
     int phase;
+    bit dropped_in_9;  // a second word in phase 9
   } word_t;
   word_t cap[int];
 
@@ -121,6 +122,22 @@ module aln_env #(
   bit [IN_PORTS-1:0] exp_ev;
   bit [IN_PORTS-1:0] overrun_now;
 
+  // Event of the current crossing, from phase 0
+  int ev_number;
+  bit [31:0] ev_bits[IN_PORTS];
+  bit [383:0] ev_inputs;
+  bit ev_missing[IN_PORTS];
+  bit ev_tag_bad[IN_PORTS];
+  bit ev_parity_bad[IN_PORTS];
+
+  // Cycles before this one, for the reset and lock edges
+  bit last_rst_n = 0;
+  bit last_locked = 0;
+  bit [IN_PORTS-1:0] last_valid = 0;
+  int strobe_xc = -1;
+  bit [IN_PORTS-1:0] strobe_words = 0;
+  bit [IN_PORTS-1:0] after_strobe_words = 0;
+
   // COVERAGE
   int errors = 0;
   int events = 0;
@@ -138,6 +155,16 @@ module aln_env #(
   int cov_bit_mask = 0;
   int cov_delay_change = 0;
   int cov_large_offset = 0;
+  int cov_overrun_8_9[2] = '{0, 0};  // at delay 0, at a delay of 1 or more
+  int cov_9_then_0[2] = '{0, 0};  // at delay 0, at a delay of 1 or more
+  int cov_boundary_from_0 = 0;
+  int cov_boundary_to_0 = 0;
+  int cov_strobe_word = 0;
+  int cov_after_strobe_word = 0;
+  int cov_reset_last_word = 0;
+  int cov_reset_first_word = 0;
+  int cov_reset_phase0 = 0;
+  int cov_reset_phase9 = 0;
 
   function automatic int sat(int count);
     return (count < 65535) ? count + 1 : 65535;
@@ -158,20 +185,27 @@ module aln_env #(
     overrun_now = 0;
   endtask
 
-  // Event n, in the last cycle of its phase 1
+  function automatic bit first_word_in(int c, int p, int in_phase);
+    return c >= u_sched.lock_xc && cap.exists(key(c, p)) && cap[key(c, p)].phase == in_phase;
+  endfunction
+
+  // Event n, in the last cycle of its phase 0, where the closing presents it
   task automatic model_event(int n);
-    int number;
     int src;
     int expected_tag;
     bit captured;
-    bit miss;
-    bit tag_bad;
-    bit parity_bad;
-    bit [31:0] bits;
+    bit delayed;
     word_t w;
     if (u_sched.h_first[n] && u_sched.h_swap[n][0]) begin
       for (int p = 0; p < IN_PORTS; p++) begin
-        if (m_delay[p] != cfg_delay[6*p+:6]) cov_delay_change++;
+        if (m_delay[p] != cfg_delay[6*p+:6]) begin
+          cov_delay_change++;
+          // phase-9 words closed in the cycle that loads the new delay and in the next closing
+          if (first_word_in(n - 2, p, 9) && first_word_in(n - 1, p, 9)) begin
+            if (m_delay[p] == 0) cov_boundary_from_0++;
+            if (cfg_delay[6*p+:6] == 0) cov_boundary_to_0++;
+          end
+        end
         m_delay[p]  = cfg_delay[6*p+:6];
         m_offset[p] = cfg_tag_offset[12*p+:12];
         // an offset of ORBIT or more has ORBIT subtracted once
@@ -181,51 +215,80 @@ module aln_env #(
       end
     end
     if (n > u_sched.lock_xc && u_sched.h_valid[n-1]) begin
-      number = u_sched.h_next[n-1];
+      ev_number = u_sched.h_next[n-1];
     end else begin
-      number = u_sched.h_bcid[n];
+      ev_number = u_sched.h_bcid[n];
       cov_first_event++;
       if (n == u_sched.lock_xc + 1) cov_lock_at_once++;
     end
     events++;
+    ev_inputs = 0;
     for (int p = 0; p < IN_PORTS; p++) begin
       src = n - 1 - m_delay[p];
+      delayed = (m_delay[p] != 0);
       captured = (src >= u_sched.lock_xc) && cap.exists(key(src, p));
       if (captured) w = cap[key(src, p)];
-      expected_tag = (number + m_offset[p]) % ORBIT;
-      miss = !captured;
-      tag_bad = captured && (w.tag != expected_tag);
-      parity_bad = captured && (^{w.data, w.tag, w.parity});
-      bits = (captured && !(m_emask[p] && (tag_bad || parity_bad))) ? (w.data & m_bmask[p]) : 0;
-      if (align_bits[32*p+:32] !== bits) begin
-        errors++;
-        $error("%s: event %0d (number %0d) port %0d bits %h, expected %h (delay %0d, %s)", NAME, n,
-               number, p, align_bits[32*p+:32], bits, m_delay[p],
-               captured ? "captured" : "missing");
+      expected_tag = (ev_number + m_offset[p]) % ORBIT;
+      ev_missing[p] = !captured;
+      ev_tag_bad[p] = captured && (w.tag != expected_tag);
+      ev_parity_bad[p] = captured && (^{w.data, w.tag, w.parity});
+      ev_bits[p] = (captured && !(m_emask[p] && (ev_tag_bad[p] || ev_parity_bad[p]))) ?
+          (w.data & m_bmask[p]) : 0;
+      ev_inputs[32*p+:32] = ev_bits[p];
+      if (captured && m_emask[p] && (ev_tag_bad[p] || ev_parity_bad[p]) && w.data != 0) begin
+        cov_masked++;
       end
-      if (miss) begin
-        m_missing[p] = sat(m_missing[p]);
-        cov_missing++;
-      end
-      if (tag_bad) begin
-        m_tag[p] = sat(m_tag[p]);
-        cov_tag++;
-      end
-      if (parity_bad) begin
-        m_parity[p] = sat(m_parity[p]);
-        cov_parity++;
-      end
-      if (captured && m_emask[p] && (tag_bad || parity_bad) && w.data != 0) cov_masked++;
       if (captured && m_delay[p] == 0 && w.phase == 9) cov_delay0_phase9++;
       if (captured && m_delay[p] == 0 && w.phase == 0) cov_delay0_phase0++;
       if (captured && m_delay[p] == 1) cov_delay1++;
       if (captured && m_delay[p] == 63) cov_delay63++;
       if (captured && m_bmask[p] != '1 && (w.data & ~m_bmask[p]) != 0) cov_bit_mask++;
-      if (miss || tag_bad || parity_bad) exp_ev[p] = 1;
+      if (captured && w.phase == 8 && w.dropped_in_9 && u_sched.h_valid[src]) begin
+        cov_overrun_8_9[delayed]++;
+      end
+      if (captured && w.phase == 0 && first_word_in(src - 1, p, 9) && u_sched.h_valid[src-1]) begin
+        cov_9_then_0[delayed]++;
+      end
+      if (src == strobe_xc && strobe_words[p]) cov_strobe_word++;
+      if (src == strobe_xc && after_strobe_words[p]) cov_after_strobe_word++;
+    end
+    check_bits(n);
+  endtask
+
+  // The bits come from the closing logic in phase 0 and from a register after it.
+  task automatic check_bits(int n);
+    if (align_bits === ev_inputs) return;
+    for (int p = 0; p < IN_PORTS; p++) begin
+      if (align_bits[32*p+:32] !== ev_bits[p]) begin
+        errors++;
+        $error("%s: event %0d (number %0d) phase %0d port %0d bits %h, expected %h (delay %0d, %s)",
+               NAME, n, ev_number, phase, p, align_bits[32*p+:32], ev_bits[p], m_delay[p],
+               ev_missing[p] ? "missing" : "captured");
+      end
     end
     if ((align_bits >> (32 * IN_PORTS)) !== '0) begin
       errors++;
       $error("%s: inputs beyond the ports are not zero", NAME);
+    end
+  endtask
+
+  // Errors of event n, counted in phase 1
+  task automatic count_event(int n);
+    check_bits(n);
+    for (int p = 0; p < IN_PORTS; p++) begin
+      if (ev_missing[p]) begin
+        m_missing[p] = sat(m_missing[p]);
+        cov_missing++;
+      end
+      if (ev_tag_bad[p]) begin
+        m_tag[p] = sat(m_tag[p]);
+        cov_tag++;
+      end
+      if (ev_parity_bad[p]) begin
+        m_parity[p] = sat(m_parity[p]);
+        cov_parity++;
+      end
+      if (ev_missing[p] || ev_tag_bad[p] || ev_parity_bad[p]) exp_ev[p] = 1;
     end
   endtask
 
@@ -245,6 +308,24 @@ module aln_env #(
     end
   endtask
 
+  // RESET AND LOCK EDGES
+  task automatic sample_edges();
+    if (!rst_n && last_rst_n && phase_locked && (s_in_valid != 0 || last_valid != 0)) begin
+      if (phase == 4'd0) cov_reset_phase0++;
+      if (phase == 4'd9) cov_reset_phase9++;
+    end
+    if (rst_n && !last_rst_n) begin
+      if (last_valid != 0) cov_reset_last_word++;
+      if (s_in_valid != 0) cov_reset_first_word++;
+    end
+    // The first locked cycle is phase 1 of the lock crossing, one cycle after the first strobe.
+    if (rst_n && phase_locked && !last_locked) begin
+      strobe_xc = u_sched.xc;
+      strobe_words = last_valid;
+      after_strobe_words = s_in_valid;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       exp_ev = 0;
@@ -255,7 +336,8 @@ module aln_env #(
                ev_port_error, exp_ev);
       end
       exp_ev = 0;
-      if (phase_locked && phase == 4'd1 && u_sched.h_valid[u_sched.xc]) model_event(u_sched.xc);
+      if (phase_locked && phase == 4'd0 && u_sched.h_valid[u_sched.xc]) model_event(u_sched.xc);
+      if (phase_locked && phase == 4'd1 && u_sched.h_valid[u_sched.xc]) count_event(u_sched.xc);
       if (phase_locked && phase == 4'd5) check_counters();
       for (int p = 0; p < IN_PORTS; p++) begin
         if (overrun_now[p]) begin
@@ -265,6 +347,11 @@ module aln_env #(
         end
       end
     end
+
+    if (!(rst_n && phase_locked && last_rst_n && last_locked)) sample_edges();
+    last_rst_n  = rst_n;
+    last_locked = phase_locked;
+    last_valid  = s_in_valid;
   end
 
   // STIMULUS
@@ -285,11 +372,17 @@ module aln_env #(
           if (r < 6) begin
           end else if (r < 26) plan[p][9] = 1;
           else if (r < 36) plan[p][0] = 1;
-          else if (r < 92) plan[p][$urandom_range(0, 9)] = 1;
+          else if (r < 88) plan[p][$urandom_range(0, 9)] = 1;
+          else if (r < 92) plan[p][9:8] = 2'b11;
           else begin
             plan[p][$urandom_range(0, 9)] = 1;
             plan[p][$urandom_range(0, 9)] = 1;
             plan[p][$urandom_range(0, 9)] = 1;
+          end
+          // phase-9 words into the closings around a block boundary
+          if (blk_decided && xing_valid && xing_bcid >= ORBIT - 2 && r < 90) begin
+            plan[p] = 0;
+            plan[p][9] = 1;
           end
         end
       endcase
@@ -316,9 +409,11 @@ module aln_env #(
     s_in_parity[p] = parity;
     if (locked) begin
       if (!cap.exists(key(u_sched.xc, p))) begin
-        cap[key(u_sched.xc, p)] = '{data: data, tag: tag, parity: parity, phase: phase};
-      end else if (xing_valid) begin
-        overrun_now[p] = 1;
+        cap[key(u_sched.xc, p)] = '{data: data, tag: tag, parity: parity, phase: phase,
+                                    dropped_in_9: 0};
+      end else begin
+        if (phase == 4'd9) cap[key(u_sched.xc, p)].dropped_in_9 = 1;
+        if (xing_valid) overrun_now[p] = 1;
       end
     end
   endtask
@@ -331,13 +426,18 @@ module aln_env #(
     s_in_parity = $urandom();
     if (phase_locked && rst_n) begin
       if (phase == 4'd0) plan_crossing();
+      // every port sends right after the first strobe
+      if (phase == 4'd1 && u_sched.xc == u_sched.lock_xc) begin
+        plan_crossing();
+        for (int p = 0; p < IN_PORTS; p++) plan[p][1] = 1;
+      end
       for (int p = 0; p < IN_PORTS; p++) begin
         if (plan[p][phase]) drive_word(p, 1);
       end
     end else begin
-      for (int p = 0; p < IN_PORTS; p++) begin
-        if ($urandom_range(0, 9) == 0) drive_word(p, 0);
-      end
+      // Every port sends in every cycle before the lock and in reset, because the test decides at
+      // this same edge which cycle ends a reset or holds the first strobe.
+      for (int p = 0; p < IN_PORTS; p++) drive_word(p, 0);
     end
   end
 
@@ -371,7 +471,7 @@ module aln_env #(
       case (k)
         0: d = 0;
         1: d = 63;
-        2: d = 1;
+        2: d = (p % 2 == 0) ? 0 : 1;
         3: d = (p % 4 == 0) ? 0 : (p % 4 == 1) ? 63 : (p % 4 == 2) ? 1 : $urandom_range(2, 62);
         default: d = (r < 25) ? 0 : (r < 40) ? 63 : (r < 50) ? 1 : $urandom_range(2, 62);
       endcase
@@ -388,6 +488,19 @@ module aln_env #(
       cfg_error_mask[p] = $urandom_range(0, 1);
       cfg_bit_mask[32*p+:32] = ($urandom_range(0, 9) < 7) ? 32'hFFFFFFFF : $urandom();
     end
+  endtask
+
+  // A reset under traffic that starts in the given phase, then a lock at once
+  task automatic reset_in_phase(int first_phase);
+    wait_number(ORBIT / 2 + 1);
+    for (int p = 0; p < IN_PORTS; p++) plan[p][9:8] = 2'b11;
+    repeat ((first_phase + 9) % 10) @(negedge clk);
+    rst_n = 0;
+    repeat ($urandom_range(1, 3)) @(negedge clk);
+    shadow_reset();
+    model_reset();
+    rst_n = 1;
+    lock_up(1);
   endtask
 
   initial begin
@@ -414,14 +527,10 @@ module aln_env #(
         u_sched.want_relock = 1;
       end
       if (k == RESET_ORBIT) begin
-        wait_number(ORBIT / 2 + 1);
-        repeat ($urandom_range(0, 9)) @(negedge clk);
-        rst_n = 0;
-        repeat ($urandom_range(1, 3)) @(negedge clk);
-        shadow_reset();
-        model_reset();
-        rst_n = 1;
-        lock_up(1);
+        // phase 0 is the closing cycle of the crossing before
+        reset_in_phase($urandom_range(0, 9));
+        reset_in_phase(9);
+        reset_in_phase(0);
       end
     end
     wait_number(0);
@@ -435,10 +544,26 @@ module aln_env #(
     $display("%s: first events after a lock %0d (%0d with the phase lock), delay changes %0d",
              NAME, cov_first_event, cov_lock_at_once, cov_delay_change);
     $display("%s: tag offsets of ORBIT or more %0d", NAME, cov_large_offset);
+    $display("%s: overruns in phases 8 and 9 %0d at delay 0, %0d delayed", NAME,
+             cov_overrun_8_9[0], cov_overrun_8_9[1]);
+    $display("%s: phase 9 then phase 0 of the next crossing %0d at delay 0, %0d delayed", NAME,
+             cov_9_then_0[0], cov_9_then_0[1]);
+    $display("%s: phase-9 words at a delay change from 0 %0d, to 0 %0d", NAME, cov_boundary_from_0,
+             cov_boundary_to_0);
+    $display("%s: words at the first strobe %0d, after it %0d", NAME, cov_strobe_word,
+             cov_after_strobe_word);
+    $display("%s: words in the last reset cycle %0d, after it %0d", NAME, cov_reset_last_word,
+             cov_reset_first_word);
+    $display("%s: resets under traffic in phase 0 %0d, in phase 9 %0d", NAME, cov_reset_phase0,
+             cov_reset_phase9);
     if (cov_missing == 0 || cov_tag == 0 || cov_parity == 0 || cov_overrun == 0 || cov_masked == 0 ||
         cov_bit_mask == 0 || cov_delay0_phase9 == 0 || cov_delay0_phase0 == 0 || cov_delay1 == 0 ||
         cov_delay63 == 0 || cov_first_event == 0 || cov_delay_change == 0 || cov_large_offset == 0 ||
-        (RESET_ORBIT >= 0 && cov_lock_at_once == 0)) begin
+        (RESET_ORBIT >= 0 && cov_lock_at_once == 0) || cov_overrun_8_9[0] == 0 ||
+        cov_overrun_8_9[1] == 0 || cov_9_then_0[0] == 0 || cov_9_then_0[1] == 0 ||
+        cov_boundary_from_0 == 0 || cov_boundary_to_0 == 0 || cov_reset_last_word == 0 ||
+        cov_reset_first_word == 0 || (RESET_ORBIT >= 0 && (cov_strobe_word == 0 ||
+        cov_after_strobe_word == 0 || cov_reset_phase0 == 0 || cov_reset_phase9 == 0))) begin
       errors++;
       $error("%s: a case was not exercised", NAME);
     end
