@@ -10,6 +10,13 @@ from pathlib import Path
 # Bits of the frequency meter's Gray-coded reference count, each a path under the maximum delay
 GRAY_BITS = 32
 
+# The stated clocks, and no others
+CLOCK_PERIODS_PS = {"clk": 2495.0, "ref_clk": 10000.0}
+
+COUNTS = ("cells", "macros", "unrouted_nets", "ports_without_input_delay",
+          "ports_without_output_delay", "untimed_setup_deliberate", "untimed_setup_other",
+          "untimed_hold_deliberate", "untimed_hold_other")
+
 
 class ReportError(Exception):
     pass
@@ -18,29 +25,35 @@ class ReportError(Exception):
 def read_signoff(path):
     figures = {}
     corners = {}
+    clocks = {}
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     for line in path.read_text().splitlines():
         words = line.split()
-        if len(words) == 2 and words[0] in ("cells", "macros", "unrouted_nets"):
-            figures[words[0]] = int(words[1])
-        elif len(words) == 2 and words[0] == "area_um2":
-            figures[words[0]] = float(words[1])
-        elif len(words) == 3 and words[0] in ("setup_slack_ps", "hold_slack_ps",
-                                              "gray_setup_slack_ps"):
-            corners.setdefault(words[1], {})[words[0]] = float(words[2])
-        elif len(words) == 3 and words[0] == "gray_paths":
-            corners.setdefault(words[1], {})[words[0]] = int(words[2])
-        else:
-            raise ReportError(f"cannot read line '{line}' of {path}")
-    for name in ("cells", "area_um2", "macros", "unrouted_nets"):
+        try:
+            if len(words) == 2 and words[0] in COUNTS:
+                figures[words[0]] = int(words[1])
+            elif len(words) == 2 and words[0] == "area_um2":
+                figures[words[0]] = float(words[1])
+            elif len(words) == 3 and words[0] in ("setup_slack_ps", "hold_slack_ps",
+                                                  "gray_setup_slack_ps"):
+                corners.setdefault(words[1], {})[words[0]] = float(words[2])
+            elif len(words) == 3 and words[0] == "gray_paths":
+                corners.setdefault(words[1], {})[words[0]] = int(words[2])
+            elif len(words) == 3 and words[0] == "clock_period_ps" and words[1] not in clocks:
+                clocks[words[1]] = float(words[2])
+            else:
+                raise ValueError
+        except ValueError:
+            raise ReportError(f"cannot read line '{line}' of {path}") from None
+    for name in ("area_um2",) + COUNTS:
         if name not in figures:
             raise ReportError(f"no {name} in {path}")
     for corner in ("WC", "BC"):
         for name in ("setup_slack_ps", "hold_slack_ps", "gray_paths"):
             if name not in corners.get(corner, {}):
                 raise ReportError(f"no {name} for corner {corner} in {path}")
-    return figures, corners
+    return figures, corners, clocks
 
 
 def read_drc(path):
@@ -112,7 +125,7 @@ def main():
     # LAYOUT
     signoff = read("signoff", read_signoff, args.reports / "gctp_signoff.rpt")
     if signoff is not None:
-        figures, corners = signoff
+        figures, corners, clocks = signoff
         line("cells", figures["cells"])
         line("area_um2", f"{figures['area_um2']:.1f}")
         line("macros", figures["macros"])
@@ -126,6 +139,20 @@ def main():
                 slack = corners[corner]["gray_setup_slack_ps"]
                 line(f"{corner} gray_setup_slack_ps", f"{slack:.1f}", slack >= 0.0)
         line("unrouted_nets", figures["unrouted_nets"], figures["unrouted_nets"] == 0)
+
+        # CONSTRAINTS
+        for clock in sorted(CLOCK_PERIODS_PS.keys() | clocks.keys()):
+            if clock not in clocks:
+                line(f"{clock} clock_period_ps", "missing", False)
+            else:
+                period = clocks[clock]
+                line(f"{clock} clock_period_ps", f"{period:.1f}",
+                     period == CLOCK_PERIODS_PS.get(clock))
+        for name in ("ports_without_input_delay", "ports_without_output_delay",
+                     "untimed_setup_other", "untimed_hold_other"):
+            line(name, figures[name], figures[name] == 0)
+        for name in ("untimed_setup_deliberate", "untimed_hold_deliberate"):
+            line(name, figures[name])
     drc = read("drc_violations", read_drc, logs / "5_2_route.json")
     if drc is not None:
         line("drc_violations", drc, drc == 0)
