@@ -14,11 +14,15 @@ that starts phase 0. A signal "of event n in local crossing c" is valid during a
 local crossing c. Streams are the exception: they carry one slot per beat with a valid strobe.
 
 ``align_bits`` holds its value for the whole crossing but is not registered in phase 0. Each aligner
-port registers its word at the input pins before any check, so that the hold buffers which the
-clock tree's insertion delay calls for on every input sit on a path without logic. A word that
-arrives in phase 9 of crossing n - 1 is therefore only seen in phase 0 of crossing n, where the
-crossing closes. In that cycle ``align_bits`` comes from the closing logic, and from phase 1 on from
-the port's register.
+port registers its word at the input pins before its checks, so that the hold buffers which the
+clock tree's insertion delay calls for on every input sit on a short path. A word that arrives in
+phase 9 of crossing n - 1 is therefore only seen in phase 0 of crossing n, where the crossing
+closes. In that cycle ``align_bits`` comes from the closing logic (parity, tag compare, error and
+bit masks), and from phase 1 on from the port's register. The matrix loads its sources from
+``align_bits`` at the end of phase 0, in the stand-alone build through the pattern generator's
+selection, so the path from the port register through the checks into the matrix is an ordinary
+single-cycle path. Registering the bits in phase 0 instead would move the matrix's load, and every
+stage after it, one cycle later.
 
 .. list-table::
    :header-rows: 1

@@ -50,9 +50,9 @@ module gctp_aligner #(
   // SCHEDULE STROBES
   // Crossing n - 1 prepares event n. Shadow copies load in phase 0 of the crossing before the first
   // event of a block, and the buffer is read in phase 1. Each port registers its word at the pins,
-  // so crossing n - 1 closes in phase 0 of crossing n, one cycle after its last phase: the buffer
-  // is written and event n presented then. The errors of event n are counted in phase 1 of
-  // crossing n, when a lock in phase 0 has made it an event.
+  // so crossing n - 1 closes in phase 0 of crossing n, one cycle after its last phase. The buffer
+  // is written and event n presented in that cycle. The errors of event n are counted in phase 1
+  // of crossing n, when a lock in phase 0 has made it an event.
   wire step_load = phase_locked && (phase == PHASE_LOAD);
   wire step_read = phase_locked && (phase == PHASE_READ);
   wire step_last = phase_locked && (phase == PHASE_LAST);

@@ -79,9 +79,9 @@ module gctp_aligner_port #(
   end
 
   // PORT REGISTER
-  // The word is registered at the pins before any check. The hold buffers that the clock tree's
-  // insertion delay calls for on every input then sit on a path without logic. The strobes of the
-  // schedule below come one cycle late to match, so a crossing closes in phase 0 of the next one.
+  // The word is registered at the pins before its checks, so that the hold buffers which the clock
+  // tree's insertion delay calls for on every input sit on a short path. The capture and closing
+  // strobes come one cycle late to match, and only the overrun test takes the strobe at the pins.
   reg word_valid_reg;
   reg [31:0] word_data_reg;
   reg [11:0] word_tag_reg;
