@@ -13,8 +13,14 @@ GRAY_BITS = 32
 # The stated clocks, and no others
 CLOCK_PERIODS_PS = {"clk": 2495.0, "ref_clk": 10000.0}
 
-COUNTS = ("cells", "macros", "unrouted_nets", "ports_without_input_delay",
-          "ports_without_output_delay", "untimed_setup_deliberate", "untimed_setup_other",
+# Timing exceptions with a reason in the constraints: the Gray count's maximum delay and its hold
+# false path, the reset levels and the asynchronous inputs
+LISTED_EXCEPTIONS = 4
+
+COUNTS = ("cells", "macros", "unrouted_nets", "timing_exceptions_listed",
+          "timing_exceptions_other", "ports_without_input_delay", "ports_without_output_delay",
+          "untimed_inputs_deliberate", "untimed_inputs_other", "untimed_outputs_other",
+          "unused_inputs", "constant_outputs", "untimed_setup_deliberate", "untimed_setup_other",
           "untimed_hold_deliberate", "untimed_hold_other")
 
 
@@ -31,7 +37,7 @@ def read_signoff(path):
     for line in path.read_text().splitlines():
         words = line.split()
         try:
-            if len(words) == 2 and words[0] in COUNTS:
+            if len(words) == 2 and words[0] in COUNTS and words[0] not in figures:
                 figures[words[0]] = int(words[1])
             elif len(words) == 2 and words[0] == "area_um2":
                 figures[words[0]] = float(words[1])
@@ -148,10 +154,15 @@ def main():
                 period = clocks[clock]
                 line(f"{clock} clock_period_ps", f"{period:.1f}",
                      period == CLOCK_PERIODS_PS.get(clock))
-        for name in ("ports_without_input_delay", "ports_without_output_delay",
+        listed = figures["timing_exceptions_listed"]
+        line("timing_exceptions_listed", f"{listed} of {LISTED_EXCEPTIONS}",
+             listed == LISTED_EXCEPTIONS)
+        for name in ("timing_exceptions_other", "ports_without_input_delay",
+                     "ports_without_output_delay", "untimed_inputs_other", "untimed_outputs_other",
                      "untimed_setup_other", "untimed_hold_other"):
             line(name, figures[name], figures[name] == 0)
-        for name in ("untimed_setup_deliberate", "untimed_hold_deliberate"):
+        for name in ("untimed_inputs_deliberate", "unused_inputs", "constant_outputs",
+                     "untimed_setup_deliberate", "untimed_hold_deliberate"):
             line(name, figures[name])
     drc = read("drc_violations", read_drc, logs / "5_2_route.json")
     if drc is not None:
