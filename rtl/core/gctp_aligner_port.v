@@ -215,23 +215,11 @@ module gctp_aligner_port #(
   end
 
   // OVERRUNS
-  // A second word is found in the cycle it arrives at the pins. The words before it in the same
+  // A second word is counted in the cycle it arrives at the pins. The words before it in the same
   // crossing are captured or still in the port register, except in the closing cycle, where the
   // register holds the last word of the crossing before.
   wire earlier_word = !step_close && (capture_valid_reg || in_word);
   wire count_overrun = overrun_en && s_valid && earlier_word;
-
-  // The overrun is registered in that cycle and added to its count in the next, so that the word
-  // strobe from the pins meets a few gates and no carry chain. The count shown adds it at once.
-  reg  overrun_pending_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      overrun_pending_reg <= 1'b0;
-    end else begin
-      overrun_pending_reg <= count_overrun;
-    end
-  end
 
   // ERROR COUNTERS
   reg [15:0] tag_count_reg;
@@ -239,8 +227,6 @@ module gctp_aligner_port #(
   reg [15:0] missing_count_reg;
   reg [15:0] overrun_count_reg;
   reg port_error_reg;
-
-  wire overrun_step = overrun_pending_reg && (overrun_count_reg != COUNT_MAX);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -259,7 +245,7 @@ module gctp_aligner_port #(
       if (count_en && missing_reg && (missing_count_reg != COUNT_MAX)) begin
         missing_count_reg <= missing_count_reg + 16'd1;
       end
-      if (overrun_step) begin
+      if (count_overrun && (overrun_count_reg != COUNT_MAX)) begin
         overrun_count_reg <= overrun_count_reg + 16'd1;
       end
       port_error_reg <= (count_en && (missing_reg || tag_err_reg || parity_err_reg)) || count_overrun;
@@ -271,7 +257,7 @@ module gctp_aligner_port #(
   assign tag_errors = tag_count_reg;
   assign parity_errors = parity_count_reg;
   assign missing_words = missing_count_reg;
-  assign overruns = overrun_count_reg + {15'd0, overrun_step};
+  assign overruns = overrun_count_reg;
   assign port_error = port_error_reg;
 
 endmodule

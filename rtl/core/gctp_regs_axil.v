@@ -69,13 +69,6 @@ module gctp_regs_axil (
   wire b_take = b_valid_reg && s_axil_bready;
   wire r_take = r_valid_reg && s_axil_rready;
 
-  // The data of the buffers loads without the reset term of the ready outputs, which keeps the
-  // reset port's buffer tree off their enables. A word loaded in reset is never used, because the
-  // buffer's full flag is cleared.
-  wire aw_load = s_axil_awvalid && !aw_full_reg;
-  wire w_load = s_axil_wvalid && !w_full_reg;
-  wire ar_load = s_axil_arvalid && !ar_full_reg;
-
   // A write arrives when the later of its address and data is taken.
   wire write_arrive = (aw_take || aw_full_reg) && (w_take || w_full_reg) && (aw_take || w_take);
 
@@ -119,19 +112,19 @@ module gctp_regs_axil (
   always @(posedge clk) begin
     if (!rst_n) begin
       w_data_reg <= 32'd0;
-    end else if (w_load) begin
+    end else if (w_take) begin
       w_data_reg <= s_axil_wdata;
     end
   end
 
   always @(posedge clk) begin
-    if (aw_load) begin
+    if (aw_take) begin
       aw_addr_reg <= s_axil_awaddr[19:2];
     end
-    if (w_load) begin
+    if (w_take) begin
       w_strb_reg <= s_axil_wstrb;
     end
-    if (ar_load) begin
+    if (ar_take) begin
       ar_addr_reg <= s_axil_araddr[19:2];
     end
   end
