@@ -156,8 +156,8 @@ Measured on this release with the make target named in each row.
 | line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,695 of 3,708) and branches 99.8% (1,487 of 1,490) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.9% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 31 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 25.7 CPU minutes and 4.8 minutes wall in the `.ci/run` of this release | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 6.1 CPU minutes in the `.ci/run` of this release | `make mutants` |
 | CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 18.4 minutes wall and 115.4 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 0.8, test 69.2 (114 tests), elab 0.0, coverage 25.7, formal 13.7, mutants 6.1. On 2 cores that would be about 58 minutes at this machine's speed and about 92 minutes on a machine 1.6 times slower (estimated from the CPU time, not run). See known issues | `.ci/run` |
-| synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +155.5 ps by the synthesis estimate, on a path into the visited flag of the per-bunch TAV unit, 2,936,194 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets); the 32 Gray paths of the reference count at +2,373.5 ps against their limit of one core period | `make synth` |
-| synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +158.2 ps by the synthesis estimate, on the re-lock counter's increment in the timing unit, 1,111,275 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
+| synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +220.6 ps by the synthesis estimate, 2,951,303 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets), in `make synth-central JOBS=2` on the RTL of this release | `make synth` |
+| synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | not run on the RTL of this release. On an RTL that differed only in the aligner's overrun count, worst slack +20.9 ps by the synthesis estimate, on the increment of a counter word read from a bank of the counter engine, 1,110,867 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
 | unit synthesis at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +687.1 ps (595,613 cells, 7,168 RAM macros), monitoring port +190.3 ps (24,817 cells), hot-item unit +829.0 ps (152,859 cells), prescaler +455.1 ps (691,971 cells), register block +913.9 ps (18,070 cells), readout builder +461.9 ps (32,940 cells, 6 RAM macros), calibration arbiter +852.0 ps (3,001 cells), prescaler divider +470.8 ps (1,115 cells), pattern generator +834.4 ps (3,542 cells, 2 RAM macros), monitors +376.2 ps (9,066 cells, the 32 Gray paths at +2,378.0 ps), counter engine +302.6 ps (288,864 cells, 56 RAM macros), histogrammer +564.8 ps (101,515 cells, 168 RAM macros) | `make synth-gctp_bunch_tav` and likewise |
 
 ### Layout
@@ -176,6 +176,13 @@ left out and no hold check, and the two single-bit reset levels are not timed. T
 lists the Gray paths at each corner, and `make pnr` fails unless all 32 are timed under that limit
 with positive slack. `make pnr` runs outside CI.
 
+The sign-off report also reads the constraints that the timer holds after routing. `make pnr` fails
+unless both clocks have their stated periods, every port but the clocks has a minimum and a maximum
+delay on both edges, every input but the asynchronous busy and calibration requests and every
+output is timed for setup and hold, no endpoint is left untimed once the reset paths are set aside
+(the first flops of the synchronizers excepted), and the only timing exceptions are the four of
+`syn/pnr/gctp_pnr.sdc` described above.
+
 Synthesis for the layout keeps every register of the RTL and keeps the core's units apart with
 their RTL ports, so that the netlist is proved against the RTL unit by unit, each unit with the
 others as boxes compared at their pins. The layout flattens the units, and the routed netlist is
@@ -184,31 +191,38 @@ build also runs the `gate_level` scenario of the top-level testbench against the
 states from unknown values. The same scenario runs on the RTL at both sizes in CI
 (`top_pnr_gate_level`, `sa_pnr_gate_level`).
 
-Figures of `make pnr` on the RTL of this release (both builds, 31 minutes with four cores for the
-router while other jobs ran):
+Figures of `make pnr-standalone` and `make pnr-central`, each in a clean checkout with this RTL, 27 and 23 minutes with four cores for the router while other jobs ran:
 
 | figure | stand-alone | central |
 | --- | --- | --- |
-| cells after synthesis | 300,180 | 291,485 |
-| worst setup slack after synthesis, WC (ps) | -3.6 | +68.1 |
-| cells after routing (no taps or fillers) | 409,402 | 357,392 |
-| cell and macro area / die area (um2) | 157,456 / 423,801 | 146,420 / 403,443 |
+| cells after synthesis | 301,104 | 291,662 |
+| worst setup slack after synthesis, WC (ps) | +3.5 | -201.0 |
+| cells after routing (no taps or fillers) | 341,423 | 377,389 |
+| cell and macro area (um2) | 151,497 | 148,166 |
 | RAM macros | 63 | 61 |
-| worst setup / hold slack, WC (ps) | -114.5 / +46.8 | +192.7 / +57.2 |
-| worst setup / hold slack, BC (ps) | +819.3 / +3.5 | +916.4 / +13.9 |
-| Gray paths of the reference count timed under their limit, worst slack WC / BC (ps) | 32 of 32, +2,389.8 / +2,448.6 | 32 of 32, +2,387.6 / +2,447.6 |
+| worst setup / hold slack, WC (ps) | +321.2 / +53.1 | +177.1 / +52.3 |
+| worst setup / hold slack, BC (ps) | +1,023.5 / +11.5 | +904.6 / +15.4 |
+| Gray paths of the reference count timed under their limit, worst slack WC / BC (ps) | 32 of 32, +2,388.2 / +2,447.8 | 32 of 32, +2,384.7 / +2,446.5 |
 | unrouted nets, router DRC violations | 0, 0 | 0, 0 |
+| clock periods, ports without both delays, untimed endpoints other than the synchronizers, timing exceptions other than the four listed | 2,495 and 10,000 ps, 0, 0, 0 | 2,495 and 10,000 ps, 0, 0, 0 |
 | synthesized netlist equal to RTL, unit by unit | 21 of 21 units proved | 19 of 19 units proved |
 | routed netlist equal to synthesized netlist | proved | proved |
 | control outputs known after reset from an unknown start | yes | yes |
-| `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed, 42,084 cycles, 0 mismatches |
+| `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed |
 
-The negative slack of the stand-alone build after synthesis is the synthesis estimate with every
-register kept, before placement. The routed central build meets both corners. The routed stand-alone
-build misses setup at the WC corner by 114.5 ps (see known issues) and meets the BC corner. Hold is
-repaired to 20 ps above zero (`syn/pnr/config.mk`); at the BC corner both builds end above zero
-but short of that margin (see known issues). The equivalence jobs do not judge clock-domain
-crossings or glitches, because both clocks are listed.
+The sign-off checks of the constraints were added after these layouts were made. Their row comes
+from the sign-off script of this release run on the same routed designs, outside `make pnr`, and
+every other check of the script passed there too. `make pnr` as a whole was not run again on this
+RTL.
+
+The negative slack after synthesis is the synthesis estimate with every register kept, before
+placement. Both routed builds meet setup and hold at both corners. The worst setup paths of both
+run from input ports, whose paths carry the buffers that hold repair adds behind every input pin
+(the clock tree reaches the flops about 500 ps after the ideal edge at WC, while the minimum input
+delay of 50 ps counts from that edge). Each aligner port therefore registers its word at the pins
+before its checks. Hold is repaired to 20 ps above zero (`syn/pnr/config.mk`); at the BC corner
+both builds end above zero but short of that margin (see known issues). The equivalence jobs do not
+judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
@@ -220,27 +234,27 @@ crossings or glitches, because both clocks are listed.
   bound checkers, about 43% of the CPU time of a full-size top-level simulation; about a quarter of
   `top_deadtime` is the simulation copies of the formal properties. The mend, not built, is to make
   the bound checkers cheaper with the same properties.
-- Layout size: in the `make pnr` of this release the reduced builds have 300,180 (stand-alone) and
-  291,485 (central) cells after synthesis, against the aim of about 150,000. The histogrammer,
+- Layout size: in the layouts of this release the reduced builds have 301,104 (stand-alone)
+  and 291,662 (central) cells after synthesis, against the aim of about 150,000. The histogrammer,
   monitoring port, readout builder and register file barely shrink with the parameters, and fewer
   items or input ports take the counter banks below 4,096 bits, so that they become flops. The
   mend, not built, is a layout unit by unit. No unit is laid out alone at full size, and the
   full-size per-bunch TAV sets (7,168 macros in the central build) are synthesized but not laid
   out.
-- Layout setup of the stand-alone build: in the `make pnr` of this release the routed WC corner
-  misses the 2,495 ps clock by 114.5 ps on the path from the input port `s_in_tag[1]` through the
-  aligner's tag check of port 0 into `bits_reg[3]`. After the 499 ps input budget the path has
-  about 640 ps of logic and 79 buffers from the hold repair, which take about 2.0 ns at WC. The
-  clock tree reaches the flop about 530 ps after the ideal edge at WC, while the input's minimum
-  delay of 50 ps counts from that ideal edge, so the repair delays the input to meet hold at BC.
-  The mend, not built, is to register the port's word ahead of the tag and parity checks, which
-  moves the aligner's output a cycle later in its crossing and needs the phase at which every
-  reader takes it checked again.
-- Layout hold margin: in the `make pnr` of this release, with hold repaired to 20 ps above zero,
-  the worst hold slack at the BC corner is +3.5 ps (stand-alone) and +13.9 ps (central), short of
-  the 20 ps asked of the repair, because the repair works on the timing estimate before detailed
-  routing, and the routed BC corner times lower than that estimate. The mend, not built, is a hold
-  repair on the routed design.
+- Layout hold margin: in the layouts of this release, with hold repaired to 20 ps above zero,
+  the worst hold slack at the BC corner is +11.5 ps (stand-alone) and +15.4 ps (central), short
+  of the 20 ps asked of the repair. Every endpoint under 20 ps is a data pin of a RAM macro in the
+  histogrammer or the counter engine, fed from a register through one gate, where the macro's hold time and the clock skew leave the least room. The repair works on
+  the timing estimate before detailed routing, and the routed BC corner times up to about 17 ps
+  lower. The mend, not built, is a hold repair on the routed design.
+- Layout margin against small changes: the worst setup paths of both builds run from `rst_n` and
+  the port handshakes through 40 to 55 hold buffers each, and the layout moves a lot with small
+  changes of the netlist. Two small RTL changes tried on top of this release (the aligner's
+  overrun counted a cycle after the word, and the register port's buffers loaded without the reset
+  term) gave a central layout that missed WC setup by 67.2 ps on `rst_n` into the register port's
+  read-address buffer, and a stand-alone layout with 98 router DRC violations, so neither was
+  kept. The mend, not built, is a hold repair that does not pad the inputs for more clock latency
+  than the routed tree has (it estimates 80 to 140 ps more), and a look at the router's violations.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
   other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
   synthesized build against the RTL gave no answer in 900 s. The jobs list both clocks, so
