@@ -155,7 +155,7 @@ Measured on this release with the make target named in each row.
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) and tav1 and tav2 (a first visit that adds to a stale word, the last event of a block counted in the next block's set; through a bounded search of 60 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
 | line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,695 of 3,708) and branches 99.8% (1,487 of 1,490) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.9% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 31 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 25.7 CPU minutes and 4.8 minutes wall in the `.ci/run` of this release | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 6.1 CPU minutes in the `.ci/run` of this release | `make mutants` |
-| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | 18.4 minutes wall and 115.4 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 0.8, test 69.2 (114 tests), elab 0.0, coverage 25.7, formal 13.7, mutants 6.1. On 2 cores that would be about 58 minutes at this machine's speed and about 92 minutes on a machine 1.6 times slower (estimated from the CPU time, not run). See known issues | `.ci/run` |
+| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | missed: 31.6 minutes wall and 215.8 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 1.3, test 142.0 (114 tests), elab 0.1, coverage 42.7, formal 20.6, mutants 9.2, on a machine that ran the same tests at 69.2 CPU minutes in the run before. See known issues | `.ci/run` |
 | synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +220.6 ps by the synthesis estimate, 2,951,303 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets), in `make synth-central JOBS=2` on the RTL of this release | `make synth` |
 | synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | not run on the RTL of this release. On an RTL that differed only in the aligner's overrun count, worst slack +20.9 ps by the synthesis estimate, on the increment of a counter word read from a bank of the counter engine, 1,110,867 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
 | unit synthesis at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +687.1 ps (595,613 cells, 7,168 RAM macros), monitoring port +190.3 ps (24,817 cells), hot-item unit +829.0 ps (152,859 cells), prescaler +455.1 ps (691,971 cells), register block +913.9 ps (18,070 cells), readout builder +461.9 ps (32,940 cells, 6 RAM macros), calibration arbiter +852.0 ps (3,001 cells), prescaler divider +470.8 ps (1,115 cells), pattern generator +834.4 ps (3,542 cells, 2 RAM macros), monitors +376.2 ps (9,066 cells, the 32 Gray paths at +2,378.0 ps), counter engine +302.6 ps (288,864 cells, 56 RAM macros), histogrammer +564.8 ps (101,515 cells, 168 RAM macros) | `make synth-gctp_bunch_tav` and likewise |
@@ -226,7 +226,7 @@ judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: the `.ci/run` of this release uses 115.4 of the 120 CPU minutes. The six tests of the
+- CI time: the `.ci/run` of this release used 215.8 CPU minutes against the 120 allowed, and 31.6 minutes wall. The same test set took 115.4 CPU minutes in the run before, so most of the rise is the machine's speed, which varies by about 1.9 times between runs here, but even the faster run leaves only 4.6 CPU minutes. The six tests of the
   re-lock deferral (`relock_decision`, `sa_pnr_relock_decision`), the stray upstream BCR
   (`sa_stray_bcr`) and reads under a write (`host_overlap`, `sa_host_overlap`,
   `host_overlap_tables`) take 1.0 CPU minute of it, and the re-lock parts of `top_ecr_guard`,
