@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/common/gctp_event_count.v
 rtl/common/gctp_ram_sp.v
 rtl/common/gctp_sync.v
 rtl/core/gctp_aligner.v

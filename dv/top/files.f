@@ -8,6 +8,7 @@ dv/checkers/gctp_bunch_group_chk.sv
 dv/checkers/gctp_bunch_tav_chk.sv
 dv/checkers/gctp_cal_arbiter_chk.sv
 dv/checkers/gctp_core_chk.sv
+dv/checkers/gctp_event_count_chk.sv
 dv/checkers/gctp_formal_props_chk.sv
 dv/checkers/gctp_hot_props_chk.sv
 dv/checkers/gctp_bunch_tav_props_chk.sv
