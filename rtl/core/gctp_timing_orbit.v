@@ -75,21 +75,19 @@ module gctp_timing_orbit #(
   endfunction
 
   // PHASE COUNTER
-  reg         phase_locked_reg;
-  reg  [ 3:0] phase_reg;
-  reg         phase_error_reg;
-  reg  [31:0] phase_errors_reg;
+  reg        phase_locked_reg;
+  reg  [3:0] phase_reg;
+  reg        phase_error_reg;
 
-  wire        phase_first = phase_reg == 4'd0;
-  wire        phase_last = phase_reg == PHASE_LAST;
-  wire        phase_error = phase_locked_reg && (bc_strobe != phase_first);
+  wire       phase_first = phase_reg == 4'd0;
+  wire       phase_last = phase_reg == PHASE_LAST;
+  wire       phase_error = phase_locked_reg && (bc_strobe != phase_first);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_locked_reg <= 1'b0;
       phase_reg        <= 4'd0;
       phase_error_reg  <= 1'b0;
-      phase_errors_reg <= 32'd0;
     end else begin
       if (!phase_locked_reg) begin
         if (bc_strobe) begin
@@ -100,15 +98,21 @@ module gctp_timing_orbit #(
         phase_reg <= phase_last ? 4'd0 : phase_reg + 4'd1;
       end
       phase_error_reg <= phase_error;
-      if (phase_error) begin
-        phase_errors_reg <= phase_errors_reg + 32'd1;
-      end
     end
   end
 
   assign tick = phase_locked_reg && phase_first;
   assign step = phase_locked_reg && (phase_reg == 4'd1);
   assign last = phase_locked_reg && phase_last;
+
+  gctp_event_count #(
+      .WIDTH(32)
+  ) u_phase_errors (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .count_en(phase_error),
+      .count   (st_phase_errors)
+  );
 
   // ORBIT CHECK
   reg xing_locked_reg;
@@ -228,55 +232,63 @@ module gctp_timing_orbit #(
   end
 
   // ORBIT ERROR COUNTERS
-  reg        early_reg;
-  reg        missing_reg;
-  reg        relock_reg;
-  reg [31:0] early_orbits_reg;
-  reg [31:0] missing_orbits_reg;
-  reg [31:0] relocks_reg;
+  reg early_reg;
+  reg missing_reg;
+  reg relock_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      early_reg          <= 1'b0;
-      missing_reg        <= 1'b0;
-      relock_reg         <= 1'b0;
-      early_orbits_reg   <= 32'd0;
-      missing_orbits_reg <= 32'd0;
-      relocks_reg        <= 32'd0;
+      early_reg   <= 1'b0;
+      missing_reg <= 1'b0;
+      relock_reg  <= 1'b0;
     end else begin
       early_reg   <= early_now;
       missing_reg <= missing_now;
       relock_reg  <= relock_now;
-      if (early_now) begin
-        early_orbits_reg <= early_orbits_reg + 32'd1;
-      end
-      if (missing_now) begin
-        missing_orbits_reg <= missing_orbits_reg + 32'd1;
-      end
-      if (relock_now) begin
-        relocks_reg <= relocks_reg + 32'd1;
-      end
     end
   end
 
+  gctp_event_count #(
+      .WIDTH(32)
+  ) u_early_orbits (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .count_en(early_now),
+      .count   (st_early_orbits)
+  );
+
+  gctp_event_count #(
+      .WIDTH(32)
+  ) u_missing_orbits (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .count_en(missing_now),
+      .count   (st_missing_orbits)
+  );
+
+  gctp_event_count #(
+      .WIDTH(32)
+  ) u_relocks (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .count_en(relock_now),
+      .count   (st_relocks)
+  );
+
   // OUTPUTS
-  assign phase             = phase_reg;
-  assign phase_locked      = phase_locked_reg;
-  assign xing_valid        = xing_locked_reg;
-  assign xing_bcid         = xing_reg;
-  assign xing_bcid_next    = xing_next_reg;
-  assign xing_bcid_next2   = xing_next2_reg;
-  assign orbit_number      = orbit_reg;
-  assign at_decision       = at_decision_reg;
-  assign orbit_busy        = busy_reg;
-  assign host_hold         = hold_reg;
-  assign st_phase_errors   = phase_errors_reg;
-  assign st_early_orbits   = early_orbits_reg;
-  assign st_missing_orbits = missing_orbits_reg;
-  assign st_relocks        = relocks_reg;
-  assign ev_phase_error    = phase_error_reg;
-  assign ev_early_orbit    = early_reg;
-  assign ev_missing_orbit  = missing_reg;
-  assign ev_relock         = relock_reg;
+  assign phase            = phase_reg;
+  assign phase_locked     = phase_locked_reg;
+  assign xing_valid       = xing_locked_reg;
+  assign xing_bcid        = xing_reg;
+  assign xing_bcid_next   = xing_next_reg;
+  assign xing_bcid_next2  = xing_next2_reg;
+  assign orbit_number     = orbit_reg;
+  assign at_decision      = at_decision_reg;
+  assign orbit_busy       = busy_reg;
+  assign host_hold        = hold_reg;
+  assign ev_phase_error   = phase_error_reg;
+  assign ev_early_orbit   = early_reg;
+  assign ev_missing_orbit = missing_reg;
+  assign ev_relock        = relock_reg;
 
 endmodule
