@@ -58,8 +58,10 @@ module gctp_timing_seq (
   reg         auto_due_reg;
   reg         first_reg;
   reg  [31:0] number_reg;
+  reg  [31:0] number_plus_reg;  // number_reg + 1 from the cycle after each change
   reg  [31:0] first_orbit_reg;
   reg  [31:0] orbits_reg;
+  reg  [31:0] orbits_plus_reg;  // orbits_reg + 1 from the cycle after each change
   reg  [31:0] closed_number_reg;
   reg  [31:0] closed_first_orbit_reg;
   reg  [31:0] closed_orbits_reg;
@@ -96,14 +98,21 @@ module gctp_timing_seq (
       auto_due_reg           <= 1'b0;
       first_reg              <= 1'b0;
       number_reg             <= 32'd0;
+      number_plus_reg        <= 32'd1;
       first_orbit_reg        <= 32'd0;
       orbits_reg             <= 32'd1;
+      orbits_plus_reg        <= 32'd2;
       closed_number_reg      <= 32'd0;
       closed_first_orbit_reg <= 32'd0;
       closed_orbits_reg      <= 32'd0;
       closed_reg             <= 1'b0;
       waiting_event_reg      <= 1'b0;
     end else begin
+      // The counts change in phase 9 and at a re-lock in phase 0, which never follows a wrap. They
+      // step at most every second cycle, so their increments are registered a cycle ahead.
+      number_plus_reg   <= number_reg + 32'd1;
+      orbits_plus_reg   <= orbits_reg + 32'd1;
+
       // The decision sees LB_CTRL and LB_ORBITS as they stood in the cycle before it.
       auto_due_reg      <= cfg_lb_auto && (orbits_reg >= orbits_wanted);
       arm_clear_reg     <= decide_now ? cfg_lb_arm : 7'd0;
@@ -129,14 +138,14 @@ module gctp_timing_seq (
         if (boundary) begin
           decided_reg            <= 1'b0;
           swap_left_reg          <= SWAP_CROSSINGS;
-          number_reg             <= number_reg + 32'd1;
+          number_reg             <= number_plus_reg;
           orbits_reg             <= 32'd1;
           closed_number_reg      <= number_reg;
           closed_first_orbit_reg <= first_orbit_reg;
           closed_orbits_reg      <= orbits_reg;
         end else begin
           if (wrap_next) begin
-            orbits_reg <= orbits_reg + 32'd1;
+            orbits_reg <= orbits_plus_reg;
           end
           // In a 12-crossing orbit the next decision falls in crossing 9 and takes over blk_swap.
           if (swap_left_reg != 4'd0) begin
@@ -148,7 +157,7 @@ module gctp_timing_seq (
         end
       end
       if (relock_now) begin
-        orbits_reg <= orbits_reg + 32'd1;
+        orbits_reg <= orbits_plus_reg;
       end
       if (step && first_reg) begin
         first_orbit_reg <= orbit_number;
