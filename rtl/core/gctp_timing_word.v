@@ -194,6 +194,7 @@ module gctp_timing_word #(
   // L1ID
   reg [GCTP_ECRCNT_W-1:0] ecr_count_reg[0:PARTS-1];
   reg [GCTP_EVCNT_W-1:0] event_count_reg[0:PARTS-1];
+  reg [GCTP_EVCNT_W-1:0] event_count_plus_reg[0:PARTS-1];
   reg [32*PARTS-1:0] rec_l1id_step_reg;
   reg [32*PARTS-1:0] rec_l1id_reg;
 
@@ -205,9 +206,14 @@ module gctp_timing_word #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          ecr_count_reg[part]   <= {GCTP_ECRCNT_W{1'b0}};
+          ecr_count_reg[part] <= {GCTP_ECRCNT_W{1'b0}};
           event_count_reg[part] <= {GCTP_EVCNT_W{1'b0}};
+          event_count_plus_reg[part] <= {{(GCTP_EVCNT_W - 1) {1'b0}}, 1'b1};
         end else begin
+          // The event count changes only in phase 1, so its increment is registered a cycle ahead
+          // and the step only selects it.
+          event_count_plus_reg[part] <= event_count_reg[part] + 1'b1;
+
           if (ecr_here) begin
             ecr_count_reg[part] <= ecr_count_reg[part] + 1'b1;
           end
@@ -217,7 +223,7 @@ module gctp_timing_word #(
           end else if (ecr_here) begin
             event_count_reg[part] <= {GCTP_EVCNT_W{1'b0}};
           end else if (l1a_here) begin
-            event_count_reg[part] <= event_count_reg[part] + 1'b1;
+            event_count_reg[part] <= event_count_plus_reg[part];
           end
         end
       end
