@@ -52,7 +52,7 @@ module gctp_aligner_port #(
   localparam integer PARITY_BIT = 44;
   localparam integer CAPTURED_BIT = 45;
   localparam [12:0] ORBIT_LEN = ORBIT[12:0];
-  localparam [15:0] COUNT_MAX = 16'hFFFF;
+  localparam integer COUNT_W = 16;
 
   // ACTIVE CONFIGURATION
   // An offset of ORBIT or more has ORBIT subtracted once as it is loaded.
@@ -222,42 +222,58 @@ module gctp_aligner_port #(
   wire count_overrun = overrun_en && s_valid && earlier_word;
 
   // ERROR COUNTERS
-  reg [15:0] tag_count_reg;
-  reg [15:0] parity_count_reg;
-  reg [15:0] missing_count_reg;
-  reg [15:0] overrun_count_reg;
+  gctp_event_count #(
+      .WIDTH(COUNT_W),
+      .SATURATE(1)
+  ) u_tag_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_en(count_en && tag_err_reg),
+      .count(tag_errors)
+  );
+
+  gctp_event_count #(
+      .WIDTH(COUNT_W),
+      .SATURATE(1)
+  ) u_parity_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_en(count_en && parity_err_reg),
+      .count(parity_errors)
+  );
+
+  gctp_event_count #(
+      .WIDTH(COUNT_W),
+      .SATURATE(1)
+  ) u_missing_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_en(count_en && missing_reg),
+      .count(missing_words)
+  );
+
+  gctp_event_count #(
+      .WIDTH(COUNT_W),
+      .SATURATE(1)
+  ) u_overrun_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_en(count_overrun),
+      .count(overruns)
+  );
+
   reg port_error_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tag_count_reg <= 16'd0;
-      parity_count_reg <= 16'd0;
-      missing_count_reg <= 16'd0;
-      overrun_count_reg <= 16'd0;
       port_error_reg <= 1'b0;
     end else begin
-      if (count_en && tag_err_reg && (tag_count_reg != COUNT_MAX)) begin
-        tag_count_reg <= tag_count_reg + 16'd1;
-      end
-      if (count_en && parity_err_reg && (parity_count_reg != COUNT_MAX)) begin
-        parity_count_reg <= parity_count_reg + 16'd1;
-      end
-      if (count_en && missing_reg && (missing_count_reg != COUNT_MAX)) begin
-        missing_count_reg <= missing_count_reg + 16'd1;
-      end
-      if (count_overrun && (overrun_count_reg != COUNT_MAX)) begin
-        overrun_count_reg <= overrun_count_reg + 16'd1;
-      end
       port_error_reg <= (count_en && (missing_reg || tag_err_reg || parity_err_reg)) || count_overrun;
     end
   end
 
   // The bits are held from phase 0, where they come straight from the closing.
   assign bits = step_close ? bits_next : bits_reg;
-  assign tag_errors = tag_count_reg;
-  assign parity_errors = parity_count_reg;
-  assign missing_words = missing_count_reg;
-  assign overruns = overrun_count_reg;
   assign port_error = port_error_reg;
 
 endmodule

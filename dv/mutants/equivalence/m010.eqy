@@ -1,5 +1,5 @@
 [gold]
-read_slang -I gold/rtl gold/rtl/common/gctp_ram_sp.v gold/rtl/common/gctp_event_count.v gold/rtl/core/gctp_timing_orbit.v gold/rtl/core/gctp_aligner_port.v gold/rtl/core/gctp_aligner.v gold/dv/mutants/equivalence/gctp_aligner_context.sv --top gctp_aligner_context -G IN_PORTS=1 -G ORBIT=12
+read_slang -I gold/rtl gold/rtl/common/gctp_event_count.v gold/rtl/common/gctp_ram_sp.v gold/rtl/core/gctp_timing_orbit.v gold/rtl/core/gctp_aligner_port.v gold/rtl/core/gctp_aligner.v gold/dv/mutants/equivalence/gctp_aligner_context.sv --top gctp_aligner_context -G IN_PORTS=1 -G ORBIT=12
 prep -top gctp_aligner_context
 memory_map
 opt_clean
@@ -7,7 +7,7 @@ opt_clean
 rename -hide w:* x:* %d t:*ff* %co:+[Q] w:* %i %d
 
 [gate]
-read_slang -I gate/rtl gate/rtl/common/gctp_ram_sp.v gate/rtl/common/gctp_event_count.v gate/rtl/core/gctp_timing_orbit.v gate/rtl/core/gctp_aligner_port.v gate/rtl/core/gctp_aligner.v gate/dv/mutants/equivalence/gctp_aligner_context.sv --top gctp_aligner_context -G IN_PORTS=1 -G ORBIT=12
+read_slang -I gate/rtl gate/rtl/common/gctp_event_count.v gate/rtl/common/gctp_ram_sp.v gate/rtl/core/gctp_timing_orbit.v gate/rtl/core/gctp_aligner_port.v gate/rtl/core/gctp_aligner.v gate/dv/mutants/equivalence/gctp_aligner_context.sv --top gctp_aligner_context -G IN_PORTS=1 -G ORBIT=12
 prep -top gctp_aligner_context
 memory_map
 opt_clean
