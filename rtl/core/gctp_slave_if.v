@@ -56,7 +56,8 @@ module gctp_slave_if #(
   localparam [3:0] PHASE_STEP = 4'd1;
   localparam [3:0] PHASE_LAST = GCTP_PHASES[3:0] - 4'd1;
   localparam [11:0] ORBIT_LEN = ORBIT[11:0];
-  localparam [15:0] COUNT_MAX = 16'hFFFF;
+  localparam integer ERRORS_W = 16;
+  localparam integer DROPPED_W = 32;
 
   // HOST REGISTER NUMBERS (word offsets from SA_CTRL)
   localparam [17:0] REG_BASE = GCTP_REG_SA_CTRL[19:2];
@@ -293,12 +294,41 @@ module gctp_slave_if #(
   wire event_lock_lost = step && locked_reg && !locked_next;
   wire event_dropped = step && l1a_dropped;
 
-  reg [15:0] missing_count_reg;
-  reg [15:0] malformed_count_reg;
-  reg [31:0] dropped_count_reg;
+  wire [ERRORS_W-1:0] missing_count;
+  wire [ERRORS_W-1:0] malformed_count;
+  wire [DROPPED_W-1:0] dropped_count;
   reg [3:0] status_reg;
 
   wire [3:0] status_events = {event_dropped, event_lock_lost, event_malformed, event_missing};
+
+  gctp_event_count #(
+      .WIDTH(ERRORS_W),
+      .SATURATE(1)
+  ) u_missing_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_en(event_missing),
+      .count(missing_count)
+  );
+
+  gctp_event_count #(
+      .WIDTH(ERRORS_W),
+      .SATURATE(1)
+  ) u_malformed_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_en(event_malformed),
+      .count(malformed_count)
+  );
+
+  gctp_event_count #(
+      .WIDTH(DROPPED_W)
+  ) u_dropped_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_en(event_dropped),
+      .count(dropped_count)
+  );
 
   // BUSY OUT
   reg busy_out_reg;
@@ -348,8 +378,8 @@ module gctp_slave_if #(
       R_BUSY_THRESH: read_word[14:0] = {thresh_slots_reg, 3'd0, thresh_records_reg};
       R_STATUS:
       read_word[11:0] = {threshold_busy_reg, busy_out_reg, locked_reg, slave_now, 4'd0, status_reg};
-      R_UP_ERRORS: read_word = {malformed_count_reg, missing_count_reg};
-      R_UP_DROPPED: read_word = dropped_count_reg;
+      R_UP_ERRORS: read_word = {malformed_count, missing_count};
+      R_UP_DROPPED: read_word = dropped_count;
       default: read_word = 32'd0;
     endcase
   end
@@ -364,9 +394,6 @@ module gctp_slave_if #(
       thresh_records_reg <= GCTP_SA_BUSY_THRESH_RESET[4:0];
       thresh_slots_reg <= GCTP_SA_BUSY_THRESH_RESET[14:8];
       status_reg <= 4'd0;
-      missing_count_reg <= 16'd0;
-      malformed_count_reg <= 16'd0;
-      dropped_count_reg <= 32'd0;
     end else begin
       host_ack_reg <= host_go;
       if (host_go) begin
@@ -386,16 +413,6 @@ module gctp_slave_if #(
 
       // An event wins over a clear in the same cycle.
       status_reg <= (status_reg & ~status_clear) | status_events;
-
-      if (event_missing && missing_count_reg != COUNT_MAX) begin
-        missing_count_reg <= missing_count_reg + 16'd1;
-      end
-      if (event_malformed && malformed_count_reg != COUNT_MAX) begin
-        malformed_count_reg <= malformed_count_reg + 16'd1;
-      end
-      if (event_dropped) begin
-        dropped_count_reg <= dropped_count_reg + 32'd1;
-      end
     end
   end
 
