@@ -99,6 +99,7 @@ module gctp_generators #(
       reg [11:0] start_reg;
       reg started_reg;
       reg [15:0] count_reg;
+      reg [15:0] count_plus_reg;  // count_reg + 1 from the cycle after each change
       reg fire_reg;
 
       always @(posedge clk) begin
@@ -121,19 +122,26 @@ module gctp_generators #(
         if (!rst_n) begin
           started_reg <= 1'b0;
           count_reg <= 16'd0;
+          count_plus_reg <= 16'd1;
           fire_reg <= 1'b0;
-        end else if (step_last) begin
-          if (period_reg == 16'd0) begin
-            started_reg <= 1'b0;
-            fire_reg <= 1'b0;
-          end else if (at_start || (started && at_period)) begin
-            started_reg <= 1'b1;
-            count_reg <= 16'd1;
-            fire_reg <= 1'b1;
-          end else begin
-            started_reg <= started;
-            count_reg <= count_reg + 16'd1;
-            fire_reg <= 1'b0;
+        end else begin
+          // The count changes at most once a crossing, so its increment is registered a cycle
+          // ahead and the crossing end only selects it.
+          count_plus_reg <= count_reg + 16'd1;
+
+          if (step_last) begin
+            if (period_reg == 16'd0) begin
+              started_reg <= 1'b0;
+              fire_reg <= 1'b0;
+            end else if (at_start || (started && at_period)) begin
+              started_reg <= 1'b1;
+              count_reg <= 16'd1;
+              fire_reg <= 1'b1;
+            end else begin
+              started_reg <= started;
+              count_reg <= count_plus_reg;
+              fire_reg <= 1'b0;
+            end
           end
         end
       end
