@@ -28,6 +28,7 @@ module gctp_monitor_busy #(
   // INTERVAL
   // k is read in the first crossing of each interval.
   reg [COUNT_W-1:0] position_reg;
+  reg [COUNT_W-1:0] position_plus_reg;  // position_reg + 1 from the cycle after each change
   reg [COUNT_W-1:0] limit_reg;  // last position of the interval, 2^k - 1
   reg end_reg;
 
@@ -37,12 +38,16 @@ module gctp_monitor_busy #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      position_reg <= {COUNT_W{1'b0}};
-      limit_reg    <= {COUNT_W{1'b0}};
-      end_reg      <= 1'b0;
+      position_reg      <= {COUNT_W{1'b0}};
+      position_plus_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      limit_reg         <= {COUNT_W{1'b0}};
+      end_reg           <= 1'b0;
     end else begin
+      // The position changes only in phase 1, so its increment is registered a cycle ahead and
+      // the phase decode only selects it.
+      position_plus_reg <= position_reg + 1'b1;
       if (step_count) begin
-        position_reg <= interval_last ? {COUNT_W{1'b0}} : position_reg + 1'b1;
+        position_reg <= interval_last ? {COUNT_W{1'b0}} : position_plus_reg;
         if (interval_first) begin
           limit_reg <= limit_next;
         end
@@ -56,14 +61,27 @@ module gctp_monitor_busy #(
   generate
     for (r = 0; r < TW_PORTS; r = r + 1) begin : g_port
       reg [COUNT_W-1:0] count_reg;
+      reg [COUNT_W-1:0] count_plus_reg;  // count_reg + 1 from the cycle after each change
       reg [COUNT_W-1:0] fraction_reg;
+
+      // A count steps only in phase 1 and is cleared only in phase 2, so its increment is
+      // registered a cycle ahead and the busy sample only selects it.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_plus_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        end else begin
+          count_plus_reg <= count_reg + 1'b1;
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg    <= {COUNT_W{1'b0}};
           fraction_reg <= {COUNT_W{1'b0}};
         end else if (step_count) begin
-          count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, busy_sample[r]};
+          if (busy_sample[r]) begin
+            count_reg <= count_plus_reg;
+          end
         end else if (step_copy && end_reg) begin
           count_reg    <= {COUNT_W{1'b0}};
           fraction_reg <= count_reg;
