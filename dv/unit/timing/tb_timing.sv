@@ -288,6 +288,8 @@ module tb;
   longint c_close_decided;
   longint c_waited;
   longint c_l1a;
+  int c_error_streak;  // phase errors in consecutive cycles up to this one
+  longint c_error_runs[2];  // runs of three or more, by the parity of the count before the run
 
   // ERROR REPORTING
   int errors = 0;
@@ -639,6 +641,10 @@ module tb;
       if (m_plock && (bc_strobe != (m_phase == 0))) begin
         m_phase_errors++;
         x_phase_error++;
+        c_error_streak++;
+        if (c_error_streak == 3) c_error_runs[(m_phase_errors-3)%2]++;
+      end else begin
+        c_error_streak = 0;
       end
       // writes that the phase 0 rules of this cycle see
       if (cmd_bcr_request) m_bcr_pending = 1;
@@ -787,6 +793,8 @@ module tb;
   int w_early_rate = 0;  // per million crossings with an early pulse
   int w_glitch_rate = 0;  // per million cycles with a strobe glitch
   int w_stray_rate = 0;  // per million cycles with a pulse away from phase 0
+  int w_invert_from = -1;  // machine phase that starts a run of inverted strobes
+  int w_invert_left = 0;  // cycles of the run still to come
 
   // software behind the register file
   int s_rate = 0;  // per million cycles with a random register write
@@ -841,6 +849,11 @@ module tb;
     bc_strobe   <= w_strobes && (w_phase == 0);
     orbit_pulse <= 1'b0;
     if (w_strobes && chance(w_glitch_rate, 1000000)) bc_strobe <= !(w_phase == 0);
+    if (w_strobes && w_invert_left > 0 && (w_invert_from < 0 || w_phase == w_invert_from)) begin
+      bc_strobe <= !(w_phase == 0);
+      w_invert_from = -1;
+      w_invert_left--;
+    end
     if (w_pulses && w_phase == 0) begin
       if (w_bcid == 0) begin
         if (w_skip_pulse || chance(w_missing_rate, 1000)) w_skip_pulse = 0;
@@ -1132,6 +1145,69 @@ module tb;
     wait_orbits(2);
   endtask
 
+  // The strobe is inverted for a run of cycles from a machine phase, so every cycle of the run is
+  // a phase error and the count steps in consecutive cycles.
+  task automatic strobe_run(int from, int cycles);
+    logic [31:0] first;
+    logic [31:0] added;
+    do @(negedge clk); while (phase != 4'd5);
+    first = st_phase_errors;
+    w_invert_from = from;
+    w_invert_left = cycles;
+    repeat (cycles + 20) @(negedge clk);
+    added = st_phase_errors - first;
+    if (added != cycles) begin
+      errors++;
+      $error("strobe inverted for %0d cycles from phase %0d: PHASE_ERRORS +%0d, expected +%0d",
+             cycles, from, added, cycles);
+    end
+  endtask
+
+  // Each orbit has an early pulse and no pulse at crossing 0 under relock_count 0, then each orbit
+  // the machine moves ahead by five crossings under relock_count 1, which re-locks once. The
+  // moves come in crossing 1, so that the machine never skips its crossing 0.
+  task automatic count_carries(int orbits);
+    logic [31:0] early;
+    logic [31:0] missing;
+    logic [31:0] relocks;
+    quiet_world();
+    s_release = 1;
+    s_release_max = 1;
+    cfg_lb_auto <= 1'b1;
+    cfg_lb_orbits <= 24'd1;
+    cfg_relock_count <= 4'd0;
+    wait_orbits(1);
+    early   = st_early_orbits;
+    missing = st_missing_orbits;
+    relocks = st_relocks;
+    repeat (orbits) begin
+      wait_crossing(1, 5);
+      w_skip_pulse = 1;
+      w_early_at   = ORBIT / 2;
+    end
+    wait_orbits(2);
+    cfg_relock_count <= 4'd1;
+    repeat (orbits) begin
+      wait_crossing(1, 5);
+      w_shift = 5;
+    end
+    wait_orbits(2);
+    early   = st_early_orbits - early;
+    missing = st_missing_orbits - missing;
+    relocks = st_relocks - relocks;
+    $display("count carries: EARLY +%0d, MISSING +%0d, RELOCKS +%0d, orbit %0d, block %0d", early,
+             missing, relocks, orbit_number, blk_number);
+    if (early != 2 * orbits || missing != orbits || relocks != orbits) begin
+      errors++;
+      $error("count carries: expected EARLY +%0d, MISSING +%0d and RELOCKS +%0d", 2 * orbits,
+             orbits, orbits);
+    end
+    if (st_early_orbits < 256 || st_missing_orbits < 256 || st_relocks < 256 ||
+        orbit_number < 256 || blk_number < 256)
+      $error("coverage: counts short of 256 after the carries");
+    s_release_max = 2 * CYCLES_PER_ORBIT;
+  endtask
+
   int orbits_main;
   int seed;
 
@@ -1287,6 +1363,19 @@ module tb;
     wait_orbits(2);
     configure_normal();
 
+    // PHASE ERRORS IN A ROW
+    // Strobes held high from phase 1 for 1 to 9 cycles, then runs that take in a missing strobe
+    // at phase 0.
+    for (int cycles = 1; cycles <= 9; cycles++) strobe_run(1, cycles);
+    strobe_run(0, 3);
+    strobe_run(7, 12);
+    strobe_run(3, 25);
+    wait_orbits(1);
+
+    // COUNTS PAST A BYTE
+    // Only at the short orbits, where 514 orbits take little time.
+    if (ORBIT <= 100) count_carries(257);
+
     // RANDOM
     s_rate         = 3000;
     w_missing_rate = 30;
@@ -1311,7 +1400,9 @@ module tb;
         c_locks, x_early, x_missing, x_relock, c_relock_blocked, c_relock_blocked_at_decision);
     $display("decisions deferred %0d, followed by their re-lock %0d, decided while armed %0d",
              c_deferred, c_deferred_relock, c_decided_armed);
-    $display("phase errors %0d", x_phase_error);
+    $display(
+        "phase errors %0d, runs of three or more from an even count %0d, from an odd count %0d",
+        x_phase_error, c_error_runs[0], c_error_runs[1]);
     $display("blocks closed %0d (close requests %0d, waited %0d, REGS swaps %0d)", x_closed,
              c_close_decided, c_waited, c_boundary_swap_regs);
     $display("BCR by request %0d, ECR by request %0d (carried %0d), L1As %0d, on an ECR %0d",
@@ -1327,6 +1418,8 @@ module tb;
     if (c_deferred_relock == 0) $error("coverage: no re-lock after a deferred decision");
     if (c_decided_armed == 0) $error("coverage: no decision with a re-lock armed");
     if (x_phase_error == 0) $error("coverage: no phase error");
+    if (c_error_runs[0] == 0 || c_error_runs[1] == 0)
+      $error("coverage: no run of three phase errors from an even and from an odd count");
     if (c_close_decided < 2 || c_waited == 0 || c_boundary_swap_regs == 0)
       $error("coverage: sequencer");
     if (c_bcr_requested < 2 || c_ecr_requested < 2) $error("coverage: requests");
