@@ -523,10 +523,16 @@ module tb;
     bad_rate = 0;
     run_orbits(2);
 
-    // the upstream numbers differ from the local ones: lock lost, L1As dropped
+    // the upstream numbers differ from the local ones: lock lost, and an L1A on every word is
+    // dropped until the count passes 255
     number_offset = 7;
     run_orbits(3);
     check_status();
+    l1a_rate = 1000;
+    run_orbits(10);
+    check_status();
+    if (m_dropped < 256) $error("coverage: %0d L1As dropped, short of 256", m_dropped);
+    l1a_rate = 300;
     number_offset = 0;
     run_orbits(3);
 
@@ -570,11 +576,19 @@ module tb;
     boundary();
     run_orbits(3);
 
-    // the upstream stops sending
+    // the upstream stops sending, then sends only malformed words, until both counts pass 255
     sending = 0;
     run_orbits(2);
     check_status();
+    run_orbits(8);
+    check_status();
     sending = 1;
+    bad_rate = 1000;
+    run_orbits(10);
+    check_status();
+    bad_rate = 0;
+    if (m_missing < 256 || m_malformed < 256)
+      $error("coverage: %0d missing and %0d malformed, short of 256", m_missing, m_malformed);
     run_orbits(3);
 
     // reset in mid-traffic and an access in the first cycle after it
