@@ -155,12 +155,19 @@ module gctp_veto #(
 
   // EVENT TICK
   reg [GCTP_TICK_W-1:0] tick_reg;
+  reg [GCTP_TICK_W-1:0] tick_plus_reg;  // tick_reg + 1 from the cycle after each change
 
+  // The tick steps at most once a crossing, so its increment is registered a cycle ahead and the
+  // decision strobe only selects it.
   always @(posedge clk) begin
     if (!rst_n) begin
       tick_reg <= {GCTP_TICK_W{1'b0}};
-    end else if (decide && dec_valid) begin
-      tick_reg <= tick_reg + 1'b1;
+      tick_plus_reg <= {{(GCTP_TICK_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      tick_plus_reg <= tick_reg + 1'b1;
+      if (decide && dec_valid) begin
+        tick_reg <= tick_plus_reg;
+      end
     end
   end
 
