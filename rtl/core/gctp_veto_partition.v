@@ -62,6 +62,7 @@ module gctp_veto_partition #(
 
   // STATE
   reg [SINCE_W-1:0] since_reg;  // events since the last L1A, saturating
+  reg [SINCE_W-1:0] since_plus_reg;  // since_reg + 1 from the cycle after each change
   reg [GCTP_TICK_W*DEPTH-1:0] stamps_reg;  // L1A ticks, newest first
   reg [COUNT_W-1:0] count_reg;  // live stamps
   reg [GCTP_TICK_W-1:0] oldest_reg;
@@ -174,20 +175,26 @@ module gctp_veto_partition #(
   // DEAD-TIME AND BUCKET STATE FOR THE NEXT EVENT
   wire [COUNT_W-1:0] count_kept = count_reg - {{(COUNT_W - 1) {1'b0}}, expire_reg};
 
+  // The events-since count changes at most once a crossing, at the decision, so its increment is
+  // registered a cycle ahead and the decision only selects it.
   always @(posedge clk) begin
     if (!rst_n) begin
       since_reg <= SINCE_NEVER;
+      since_plus_reg <= SINCE_NEVER + SINCE_ONE;
       count_reg <= {COUNT_W{1'b0}};
-    end else if (decide && dec_valid) begin
-      if (l1a) begin
-        since_reg <= SINCE_ONE;
-      end else if (since_reg != SINCE_NEVER) begin
-        since_reg <= since_reg + SINCE_ONE;
-      end
-      if (l1a && count_kept != COUNT_FULL) begin
-        count_reg <= count_kept + COUNT_ONE;
-      end else if (!l1a) begin
-        count_reg <= count_kept;
+    end else begin
+      since_plus_reg <= since_reg + SINCE_ONE;
+      if (decide && dec_valid) begin
+        if (l1a) begin
+          since_reg <= SINCE_ONE;
+        end else if (since_reg != SINCE_NEVER) begin
+          since_reg <= since_plus_reg;
+        end
+        if (l1a && count_kept != COUNT_FULL) begin
+          count_reg <= count_kept + COUNT_ONE;
+        end else if (!l1a) begin
+          count_reg <= count_kept;
+        end
       end
     end
   end
