@@ -107,23 +107,28 @@ module gctp_monitor_freq (
       cfg_freq_gate;
 
   reg [GATE_W-1:0] gate_left_reg;
+  reg [GATE_W-1:0] gate_left_minus_reg;  // gate_left_reg - 1 from the cycle after each change
   reg gate_bad_reg;
 
   wire gate_end = tick && (gate_left_reg == {{(GATE_W - 1) {1'b0}}, 1'b1});
   wire gate_start = !phase_locked || gate_end;
   wire gate_good = gate_end && !gate_bad_reg && !ref_reset_seen;
 
+  // The count is reloaded every cycle until the lock, whose first cycle is phase 1, and then
+  // changes only at phase 0, so its decrement is registered a cycle ahead for the tick to select.
   always @(posedge clk) begin
     if (!rst_n) begin
       gate_left_reg <= {{(GATE_W - 1) {1'b0}}, 1'b1};
-      gate_bad_reg  <= 1'b0;
+      gate_left_minus_reg <= {GATE_W{1'b0}};
+      gate_bad_reg <= 1'b0;
     end else begin
+      gate_left_minus_reg <= gate_left_reg - 1'b1;
       if (gate_start) begin
         gate_left_reg <= gate_length;
         gate_bad_reg  <= ref_reset_seen;
       end else begin
         if (tick) begin
-          gate_left_reg <= gate_left_reg - 1'b1;
+          gate_left_reg <= gate_left_minus_reg;
         end
         gate_bad_reg <= gate_bad_reg || ref_reset_seen;
       end
