@@ -30,6 +30,7 @@ module gctp_timing_ecr #(
   reg armed_reg;  // taken by a decision, not yet sent
   reg periodic_reg;
   reg [15:0] count_reg;
+  reg [15:0] count_minus_reg;  // count_reg - 1 from the cycle after each change
   reg due_reg;
   reg [11:0] crossing_reg;
   reg crossing_ok_reg;
@@ -62,6 +63,7 @@ module gctp_timing_ecr #(
       armed_reg       <= 1'b0;
       periodic_reg    <= 1'b0;
       count_reg       <= 16'd0;
+      count_minus_reg <= 16'hFFFF;
       due_reg         <= 1'b0;
       crossing_reg    <= 12'd0;
       crossing_ok_reg <= 1'b0;
@@ -70,6 +72,11 @@ module gctp_timing_ecr #(
       after_left_reg  <= 8'd0;
     end else begin
       periodic_reg <= cfg_periodic;
+
+      // The count steps down only at a decision, at most once a crossing, and the decision after a
+      // clear reloads it. Its decrement is therefore registered a cycle ahead for the decision to
+      // select.
+      count_minus_reg <= count_reg - 16'd1;
 
       if (decide) begin
         request_reg     <= 1'b0;
@@ -80,7 +87,7 @@ module gctp_timing_ecr #(
         start_reg       <= start_diff[12] ? 12'd0 : start_diff[11:0];
         after_reg       <= cfg_guard_after;
         if (cfg_periodic) begin
-          count_reg <= periodic_due ? count_reload : count_now - 16'd1;
+          count_reg <= periodic_due ? count_reload : count_minus_reg;
         end
       end else begin
         request_reg <= request_now;
