@@ -224,17 +224,18 @@ Storage
 -------
 
 RAMs sit behind ``gctp_ram_sp`` (single port, one-cycle read) and synchronizers behind ``gctp_sync``.
+The term tables are 32 single-port 512 x 8 RAMs, one per term lane, addressed by
+{bank, slot, entry[7:3]}. The bunch-group maps are one 2 x ORBIT x 16 RAM addressed by
+{bank, crossing}. The 16-entry tables read by every lane at once (term selects, item terms and
+enables, bunch-group masks, item outputs, prescales and cuts) are flop arrays indexed by
+{bank, slot}.
+
 Wide event counts (16 bits and more) whose enable comes late in the cycle, from an input pin or the
 phase decode, use ``gctp_event_count`` or keep a registered increment that the enable only selects.
 Synthesis would otherwise fold the enable into the carry of the increment, and the whole carry chain
 would follow the decode in one cycle. A registered increment is exact only for a count that changes
 at most every second cycle, so ``gctp_event_count`` steps its lowest bit directly and registers the
 increment of the upper bits alone.
-The term tables are 32 single-port 512 x 8 RAMs, one per term lane, addressed by
-{bank, slot, entry[7:3]}. The bunch-group maps are one 2 x ORBIT x 16 RAM addressed by
-{bank, crossing}. The 16-entry tables read by every lane at once (term selects, item terms and
-enables, bunch-group masks, item outputs, prescales and cuts) are flop arrays indexed by
-{bank, slot}.
 
 Signals for counting and readout
 --------------------------------

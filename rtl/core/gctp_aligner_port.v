@@ -223,43 +223,43 @@ module gctp_aligner_port #(
 
   // ERROR COUNTERS
   gctp_event_count #(
-      .WIDTH(COUNT_W),
+      .WIDTH   (COUNT_W),
       .SATURATE(1)
   ) u_tag_count (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk     (clk),
+      .rst_n   (rst_n),
       .count_en(count_en && tag_err_reg),
-      .count(tag_errors)
+      .count   (tag_errors)
   );
 
   gctp_event_count #(
-      .WIDTH(COUNT_W),
+      .WIDTH   (COUNT_W),
       .SATURATE(1)
   ) u_parity_count (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk     (clk),
+      .rst_n   (rst_n),
       .count_en(count_en && parity_err_reg),
-      .count(parity_errors)
+      .count   (parity_errors)
   );
 
   gctp_event_count #(
-      .WIDTH(COUNT_W),
+      .WIDTH   (COUNT_W),
       .SATURATE(1)
   ) u_missing_count (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk     (clk),
+      .rst_n   (rst_n),
       .count_en(count_en && missing_reg),
-      .count(missing_words)
+      .count   (missing_words)
   );
 
   gctp_event_count #(
-      .WIDTH(COUNT_W),
+      .WIDTH   (COUNT_W),
       .SATURATE(1)
   ) u_overrun_count (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk     (clk),
+      .rst_n   (rst_n),
       .count_en(count_overrun),
-      .count(overruns)
+      .count   (overruns)
   );
 
   reg port_error_reg;

@@ -118,9 +118,9 @@ module gctp_monitor_freq (
   // changes only at phase 0, so its decrement is registered a cycle ahead for the tick to select.
   always @(posedge clk) begin
     if (!rst_n) begin
-      gate_left_reg <= {{(GATE_W - 1) {1'b0}}, 1'b1};
+      gate_left_reg       <= {{(GATE_W - 1) {1'b0}}, 1'b1};
       gate_left_minus_reg <= {GATE_W{1'b0}};
-      gate_bad_reg <= 1'b0;
+      gate_bad_reg        <= 1'b0;
     end else begin
       gate_left_minus_reg <= gate_left_reg - 1'b1;
       if (gate_start) begin

@@ -206,8 +206,8 @@ module gctp_timing_word #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          ecr_count_reg[part] <= {GCTP_ECRCNT_W{1'b0}};
-          event_count_reg[part] <= {GCTP_EVCNT_W{1'b0}};
+          ecr_count_reg[part]        <= {GCTP_ECRCNT_W{1'b0}};
+          event_count_reg[part]      <= {GCTP_EVCNT_W{1'b0}};
           event_count_plus_reg[part] <= {{(GCTP_EVCNT_W - 1) {1'b0}}, 1'b1};
         end else begin
           // The event count changes only in phase 1, so its increment is registered a cycle ahead
