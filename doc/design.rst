@@ -233,9 +233,10 @@ enables, bunch-group masks, item outputs, prescales and cuts) are flop arrays in
 Wide event counts (16 bits and more) whose enable comes late in the cycle, from an input pin or the
 phase decode, use ``gctp_event_count`` or keep a registered increment that the enable only selects.
 Synthesis would otherwise fold the enable into the carry of the increment, and the whole carry chain
-would follow the decode in one cycle. A registered increment is exact only for a count that changes
-at most every second cycle, so ``gctp_event_count`` steps its lowest bit directly and registers the
-increment of the upper bits alone.
+would follow the decode in one cycle. A registered increment is stale in the cycle after a change,
+so it is used only where the enable can never select it there. ``gctp_event_count`` serves enables
+in every cycle, because it steps its lowest bit directly and registers the increment of the upper
+bits alone, which step at most every second cycle.
 
 Signals for counting and readout
 --------------------------------

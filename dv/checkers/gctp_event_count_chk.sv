@@ -13,6 +13,13 @@ module gctp_event_count_chk #(
 
   wire full = (SATURATE != 0) && (count == COUNT_MAX);
 
+  // PARAMETERS
+  initial begin
+    if (WIDTH < 2) begin
+      $error("WIDTH %0d leaves no upper bits", WIDTH);
+    end
+  end
+
   // COUNT
   a_step :
   assert property (@(posedge clk) disable iff (!rst_n) count_en && !full |=> count == $past(

@@ -64,8 +64,8 @@ module gctp_monitor_busy #(
       reg [COUNT_W-1:0] count_plus_reg;  // count_reg + 1 from the cycle after each change
       reg [COUNT_W-1:0] fraction_reg;
 
-      // A count steps only in phase 1 and is cleared only in phase 2, so its increment is
-      // registered a cycle ahead and the busy sample only selects it.
+      // A count steps only in phase 1 and is cleared only in phase 2, and never changes in phase 0,
+      // so its increment is registered a cycle ahead and the busy sample only selects it.
       always @(posedge clk) begin
         if (!rst_n) begin
           count_plus_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
