@@ -156,9 +156,9 @@ Measured on this release with the make target named in each row.
 | line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,695 of 3,708) and branches 99.8% (1,487 of 1,490) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.9% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 31 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 25.7 CPU minutes and 4.8 minutes wall in the `.ci/run` of this release | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 6.1 CPU minutes in the `.ci/run` of this release | `make mutants` |
 | CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | missed: 31.6 minutes wall and 215.8 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 1.3, test 142.0 (114 tests), elab 0.1, coverage 42.7, formal 20.6, mutants 9.2, on a machine that ran the same tests at 69.2 CPU minutes in the run before. See known issues | `.ci/run` |
-| synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +220.6 ps by the synthesis estimate, 2,951,303 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets), in `make synth-central JOBS=2` on the RTL of this release | `make synth` |
-| synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | not run on the RTL of this release. On an RTL that differed only in the aligner's overrun count, worst slack +20.9 ps by the synthesis estimate, on the increment of a counter word read from a bank of the counter engine, 1,110,867 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
-| unit synthesis at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +687.1 ps (595,613 cells, 7,168 RAM macros), monitoring port +190.3 ps (24,817 cells), hot-item unit +829.0 ps (152,859 cells), prescaler +455.1 ps (691,971 cells), register block +913.9 ps (18,070 cells), readout builder +461.9 ps (32,940 cells, 6 RAM macros), calibration arbiter +852.0 ps (3,001 cells), prescaler divider +470.8 ps (1,115 cells), pattern generator +834.4 ps (3,542 cells, 2 RAM macros), monitors +376.2 ps (9,066 cells, the 32 Gray paths at +2,378.0 ps), counter engine +302.6 ps (288,864 cells, 56 RAM macros), histogrammer +564.8 ps (101,515 cells, 168 RAM macros) | `make synth-gctp_bunch_tav` and likewise |
+| synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +301.0 ps by the synthesis estimate, 2,936,393 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
+| synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +57.7 ps by the synthesis estimate, from an aligner port's capture flag through the crossing's closing in phase 0 into the write data of the readout store, 1,120,826 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
+| unit synthesis at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +687.1 ps (595,613 cells, 7,168 RAM macros), monitoring port +190.3 ps (24,817 cells), hot-item unit +829.0 ps (152,859 cells), prescaler +455.1 ps (691,971 cells), register block +913.9 ps (18,070 cells), readout builder +461.9 ps (32,940 cells, 6 RAM macros), calibration arbiter +852.0 ps (3,001 cells), prescaler divider +470.8 ps (1,115 cells), pattern generator +834.4 ps (3,542 cells, 2 RAM macros), monitors +530.8 ps (10,855 cells, the 32 Gray paths at +2,377.8 ps), counter engine +302.6 ps (288,864 cells, 56 RAM macros), histogrammer +564.8 ps (101,515 cells, 168 RAM macros) | `make synth-gctp_bunch_tav` and likewise |
 
 ### Layout
 
@@ -191,29 +191,24 @@ build also runs the `gate_level` scenario of the top-level testbench against the
 states from unknown values. The same scenario runs on the RTL at both sizes in CI
 (`top_pnr_gate_level`, `sa_pnr_gate_level`).
 
-Figures of `make pnr-standalone` and `make pnr-central`, each in a clean checkout with this RTL, 27 and 23 minutes with four cores for the router while other jobs ran:
+Figures of `make pnr`, run as one command in a clean checkout of this release's RTL, 28 minutes for both builds with four cores for the router while other jobs ran:
 
 | figure | stand-alone | central |
 | --- | --- | --- |
-| cells after synthesis | 301,104 | 291,662 |
-| worst setup slack after synthesis, WC (ps) | +3.5 | -201.0 |
-| cells after routing (no taps or fillers) | 341,423 | 377,389 |
-| cell and macro area (um2) | 151,497 | 148,166 |
+| cells after synthesis | 301,712 | 294,118 |
+| worst setup slack after synthesis, WC (ps) | +155.7 | -189.5 |
+| cells after routing (no taps or fillers) | 383,713 | 330,677 |
+| cell and macro area (um2) | 155,188 | 144,330 |
 | RAM macros | 63 | 61 |
-| worst setup / hold slack, WC (ps) | +321.2 / +53.1 | +177.1 / +52.3 |
-| worst setup / hold slack, BC (ps) | +1,023.5 / +11.5 | +904.6 / +15.4 |
-| Gray paths of the reference count timed under their limit, worst slack WC / BC (ps) | 32 of 32, +2,388.2 / +2,447.8 | 32 of 32, +2,384.7 / +2,446.5 |
+| worst setup / hold slack, WC (ps) | +188.4 / +51.9 | +320.8 / +53.8 |
+| worst setup / hold slack, BC (ps) | +904.9 / +16.0 | +928.0 / +13.4 |
+| Gray paths of the reference count timed under their limit, worst slack WC / BC (ps) | 32 of 32, +2,388.6 / +2,448.0 | 32 of 32, +2,388.0 / +2,448.2 |
 | unrouted nets, router DRC violations | 0, 0 | 0, 0 |
 | clock periods, ports without both delays, untimed endpoints other than the synchronizers, timing exceptions other than the four listed | 2,495 and 10,000 ps, 0, 0, 0 | 2,495 and 10,000 ps, 0, 0, 0 |
 | synthesized netlist equal to RTL, unit by unit | 21 of 21 units proved | 19 of 19 units proved |
 | routed netlist equal to synthesized netlist | proved | proved |
 | control outputs known after reset from an unknown start | yes | yes |
-| `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed |
-
-The sign-off checks of the constraints were added after these layouts were made. Their row comes
-from the sign-off script of this release run on the same routed designs, outside `make pnr`, and
-every other check of the script passed there too. `make pnr` as a whole was not run again on this
-RTL.
+| `gate_level` test of the synthesized netlist against the model | passed, 40,846 cycles, 0 mismatches | passed, 42,084 cycles, 0 mismatches |
 
 The negative slack after synthesis is the synthesis estimate with every register kept, before
 placement. Both routed builds meet setup and hold at both corners. The worst setup paths of both
@@ -234,26 +229,27 @@ judge clock-domain crossings or glitches, because both clocks are listed.
   bound checkers, about 43% of the CPU time of a full-size top-level simulation; about a quarter of
   `top_deadtime` is the simulation copies of the formal properties. The mend, not built, is to make
   the bound checkers cheaper with the same properties.
-- Layout size: in the layouts of this release the reduced builds have 301,104 (stand-alone)
-  and 291,662 (central) cells after synthesis, against the aim of about 150,000. The histogrammer,
+- Layout size: in the layouts of this release the reduced builds have 301,712 (stand-alone)
+  and 294,118 (central) cells after synthesis, against the aim of about 150,000. The histogrammer,
   monitoring port, readout builder and register file barely shrink with the parameters, and fewer
   items or input ports take the counter banks below 4,096 bits, so that they become flops. The
   mend, not built, is a layout unit by unit. No unit is laid out alone at full size, and the
   full-size per-bunch TAV sets (7,168 macros in the central build) are synthesized but not laid
   out.
 - Layout hold margin: in the layouts of this release, with hold repaired to 20 ps above zero,
-  the worst hold slack at the BC corner is +11.5 ps (stand-alone) and +15.4 ps (central), short
-  of the 20 ps asked of the repair. Every endpoint under 20 ps is a data pin of a RAM macro in the
-  histogrammer or the counter engine, fed from a register through one gate, where the macro's hold time and the clock skew leave the least room. The repair works on
+  the worst hold slack at the BC corner is +16.0 ps (stand-alone) and +13.4 ps (central), short
+  of the 20 ps asked of the repair. In both builds the worst endpoint is a data pin of a RAM macro
+  in the histogrammer, fed from a register, where the macro's hold time and the clock skew leave
+  the least room. The repair works on
   the timing estimate before detailed routing, and the routed BC corner times up to about 17 ps
   lower. The mend, not built, is a hold repair on the routed design.
-- Layout margin against small changes: the worst setup paths of both builds run from `rst_n` and
-  the port handshakes through 40 to 55 hold buffers each, and the layout moves a lot with small
-  changes of the netlist. Two small RTL changes tried on top of this release (the aligner's
-  overrun counted a cycle after the word, and the register port's buffers loaded without the reset
-  term) gave a central layout that missed WC setup by 67.2 ps on `rst_n` into the register port's
-  read-address buffer, and a stand-alone layout with 98 router DRC violations, so neither was
-  kept. The mend, not built, is a hold repair that does not pad the inputs for more clock latency
+- Layout margin against small changes: the worst setup paths of both builds run from input pins
+  (`s_in_valid` in the stand-alone build, `rst_n` in the central one) through the buffers that
+  hold repair adds, and the layout moves a lot with small changes of the netlist. Two small RTL
+  changes that were tried (the aligner's overrun counted a cycle after the word, and the register
+  port's buffers loaded without the reset term) gave a central layout that missed WC setup by
+  67.2 ps on `rst_n` into the register port's read-address buffer, and a stand-alone layout with
+  98 router DRC violations, so neither is in the RTL. The mend, not built, is a hold repair that does not pad the inputs for more clock latency
   than the routed tree has (it estimates 80 to 140 ps more), and a look at the router's violations.
 - Layout equivalence: the synthesized netlists are proved against the RTL unit by unit, with the
   other units as boxes, and the routed netlists against the synthesized ones. A proof of the whole
