@@ -151,11 +151,11 @@ Measured on this release with the make target named in each row.
 | prescale accuracy of raised items, random mode, 100,000 TBPs | within 3 sigma of 1/(P·2^k) | shift 1: P = 1: -0.04 sigma; 1.5: +1.78 sigma; 7.25: -1.95 sigma; 1,000: -0.42 sigma. Shift 3: -0.31, +0.18, -0.37 and +0.71 sigma; deterministic mode exactly floor(K/(P·2^k)) in both segments | `make prescale-accuracy` |
 | readout: no readout busy over 2,000 L1As, every 4 crossings with a zero-width window and every 16 crossings with the five-crossing window, `tready` high | no readout busy | 2,000 of 2,000 records sent in both cases, 0 decisions with readout busy, 0 records dropped | `make test-top_readout_target` |
 | readout busy by occupancy | one record held 500 crossings raises no busy; 16 records queued do, before any record is lost | no readout-busy decision of any partition while one record waited 500 crossings; the queue reached 16 with readout busy and no record lost | `make test-top_ro_occupancy` |
-| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 32 tasks pass in 13.6 CPU minutes and 2.2 minutes wall in the `.ci/run` of this release. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3; each TAV of an event reaches exactly one per-bunch bin, of its block's set, and a closed-set read returns that block's count, induction length 2, in a harness of the per-bunch TAV unit alone that assumes its documented input schedule. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
+| proofs at 16 items, 8 terms, 2 partitions, 12-crossing orbit | the six properties proved; a bounded proof states its depth | all 32 tasks pass in 22.6 CPU minutes and 5.0 minutes wall in the `.ci/run` of this release. Unbounded: TAV implies TAP and TAP implies TBP (PDR); no L1A inside simple dead-time or beyond a bucket limit, on the decision by induction strengthened with the count since the last L1A and the bucket stamps, and on the timing word by two-step induction with invariants on the picked event's results (bucket limits 1 to 4 directly, 5 to 32 through the word-carries-the-decision proof); a masked busy never vetoes; configuration only at an orbit boundary; the timing word of event n in crossing n+8 with its results; every counter kind (item TBP, TAP, TAV, input, busy input, partition) counted in exactly one block, induction length 3; records neither lost nor duplicated, induction length 1; the hot-item mask changes only on the first event of a block and a raised item's TAP implies its TBP (PDR); flags held at a decision are in the next block's mask unless a new menu empties it or the enable is off, induction length 3; each TAV of an event reaches exactly one per-bunch bin, of its block's set, and a closed-set read returns that block's count, induction length 2, in a harness of the per-bunch TAV unit alone that assumes its documented input schedule. Bounded: L1A implies TAV at 200 cycles (20 crossings). Each task's engine, depth and CPU time are in `build/formal/formal.log` | `make formal` |
 | deliberate test bugs, one or more per property | each fails its proof and its assertion | p1 (TAP implies TBP), p3 (busy mask), p4 (configuration), p5 and p5b (conservation), p6 (records) hot1 to hot3 (hot-item mask, raised TAP, latched mask; hot3 through a bounded search of 200 cycles) and tav1 and tav2 (a first visit that adds to a stale word, the last event of a block counted in the next block's set; through a bounded search of 60 cycles) each fail their proof with a counterexample and their assertion in a top-level test; p2 and p2b (dead-time, bucket) fail their assertions and the induction of the unbounded proof, but the bounded search from reset found no counterexample in 164 and 149 cycles (see known issues) | `make planted` |
-| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.6% (3,695 of 3,708) and branches 99.8% (1,487 of 1,490) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_timing_orbit.v` at 97.9% and 98.1%, `gctp_prescaler.v` at 98.2% of lines; every model goal reached in the runs of `make test`, and all 31 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 25.7 CPU minutes and 4.8 minutes wall in the `.ci/run` of this release | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 6.1 CPU minutes in the `.ci/run` of this release | `make mutants` |
-| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | missed: 31.6 minutes wall and 215.8 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 1.3, test 142.0 (114 tests), elab 0.1, coverage 42.7, formal 20.6, mutants 9.2, on a machine that ran the same tests at 69.2 CPU minutes in the run before. See known issues | `.ci/run` |
+| line and branch coverage of `rtl/` | 90% of lines and of branches, cover goals reached | lines 99.7% (3,719 of 3,730) and branches 99.9% (1,488 of 1,490) over the 37 runs of `dv/coverage/runs.list`, one of every registered testbench (7 of them top-level scenarios; the full-size central and stand-alone top-level testbenches, the prescaler unit testbench and the formal-size core testbench, whose runs reach no line or branch point that the others miss, are built without line coverage and run for their assertions and cover properties); lowest files `gctp_bunch_tav.v` at 94.9% of lines and 95.8% of branches, `gctp_prescaler.v` at 98.2% and `gctp_hot_items.v` at 99.0% of lines; every model goal reached in the runs of `make test`, and all 31 cover properties of the test plan, each in the run that it names; 187 line points and 42 branches excluded by the two entries of the exclusion list, each with its reason; 40.4 CPU minutes and 6.8 minutes wall in the `.ci/run` of this release | `make coverage` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 68 rows of 18 units: 50 killed, 16 proved equivalent, 2 waived (m030 and m031, whose proofs pass but take about 7 and 22 CPU minutes), each mutant run against the shortest registered test that kills it; 10.3 CPU minutes in the `.ci/run` of this release | `make mutants` |
+| CI time | about 20 minutes on 8 cores and at most 120 CPU minutes | missed: 33.0 minutes wall and 213.6 CPU minutes for the six targets on a clean clone with an empty HOME, all six passing: lint 1.1, test 138.9 (114 tests), elab 0.1, coverage 40.4, formal 22.6, mutants 10.3. See known issues | `.ci/run` |
 | synthesis of `gctp_central` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +301.0 ps by the synthesis estimate, 2,936,393 cells, 7,458 RAM macros holding 246,988,800 bits (234,881,024 of them in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
 | synthesis of `gctp_standalone` at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | worst slack +57.7 ps by the synthesis estimate, from an aligner port's capture flag through the crossing's closing in phase 0 into the write data of the readout store, 1,120,826 cells, 2,052 RAM macros holding 70,696,960 bits (58,720,256 in the per-bunch TAV sets); the 32 Gray paths at +2,373.5 ps | `make synth` |
 | unit synthesis at 400.8 MHz (2,495 ps), ASAP7 slow corner | no negative slack | per-bunch TAV unit at full size +687.1 ps (595,613 cells, 7,168 RAM macros), monitoring port +190.3 ps (24,817 cells), hot-item unit +829.0 ps (152,859 cells), prescaler +455.1 ps (691,971 cells), register block +913.9 ps (18,070 cells), readout builder +461.9 ps (32,940 cells, 6 RAM macros), calibration arbiter +852.0 ps (3,001 cells), prescaler divider +470.8 ps (1,115 cells), pattern generator +834.4 ps (3,542 cells, 2 RAM macros), monitors +530.8 ps (10,855 cells, the 32 Gray paths at +2,377.8 ps), counter engine +302.6 ps (288,864 cells, 56 RAM macros), histogrammer +564.8 ps (101,515 cells, 168 RAM macros) | `make synth-gctp_bunch_tav` and likewise |
@@ -221,7 +221,11 @@ judge clock-domain crossings or glitches, because both clocks are listed.
 
 ## Known issues
 
-- CI time: the `.ci/run` of this release used 215.8 CPU minutes against the 120 allowed, and 31.6 minutes wall. The same test set took 115.4 CPU minutes in the run before, so most of the rise is the machine's speed, which varies by about 1.9 times between runs here, but even the faster run leaves only 4.6 CPU minutes. The six tests of the
+- CI time: the `.ci/run` of this release used 213.6 CPU minutes against the 120 allowed, and
+  33.0 minutes wall. Nearly the same test set has taken 115.4 CPU minutes here on a faster run,
+  because the machine's speed varies by about 1.9 times between runs, but even that run left only
+  4.6 CPU minutes. The event counter's checker, bound to every counter instance, adds to every
+  top-level test; its share was not measured. The six tests of the
   re-lock deferral (`relock_decision`, `sa_pnr_relock_decision`), the stray upstream BCR
   (`sa_stray_bcr`) and reads under a write (`host_overlap`, `sa_host_overlap`,
   `host_overlap_tables`) take 1.0 CPU minute of it, and the re-lock parts of `top_ecr_guard`,
